@@ -1,0 +1,84 @@
+Design review
+=============
+
+The plan was reviewed twice before the RTL was written, each time by reviewers who had only the requirements and the plan. Each finding below was shown with a concrete failing case. The table gives the fix that is in the design and the test or run that covers it. Test names are those of ``make test`` and the top-level test list in the verification plan.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 5 35 8 30 22
+
+   * - ID
+     - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - DR1
+     - An IPv6 key probes positive on a k1 whose root entry names an IPv4 trie, either by a false positive or because its own prefix was moved to the wildcard trie. Without a key type in the root entry, two unrelated IPv4 words were read as one IPv6 node. The reverse case also occurs
+     - High
+     - The root entry carries the key type of its trie, and a trie of the other type is dropped before any node read
+     - ``type_mismatch_k1``
+   * - DR2
+     - Rules moved to the wildcard trie were never searched in a table without length-0 rules, because length bit 0 meant "has wildcard rules". Removing and re-adding the wildcard trie through two registers let a lookup walk a reclaimed word, and the change did not advance the epoch
+     - High
+     - The ``WILDCARD`` register holds valid, key type, pointer and threshold in one write, and its valid bit is length bit 0. Every settings write and every commit advances the commit epoch
+     - ``moved_to_wildcard``, ``commit_in_flight``
+   * - DR3
+     - A legal list of 1,100 any-any rules at the wildcard root needs 1,100 reads for a key that matches only the last rule, which no 10-bit bound allows
+     - Medium
+     - The bound has 13 bits
+     - ``long_list``, ``bound_cases``
+   * - DR4
+     - With 4,096 IPv4 rules every node word was used, so a copy-on-write change at a full table had no free word and could not be hitless
+     - High
+     - Each bank has 2,096 words, 48 of them spare. Pointers have 13 bits and the root entry 28 bits, 259.25 bits per rule
+     - ``full_update``
+   * - DR5
+     - With 32 IPv4 lengths enabled and the only positive in the last probe group, four-cycle reads and per-group filter completion gave 51 to 58 cycles of latency
+     - High
+     - Three-cycle dependent read loop, probes resolved per filter half and retired in order from a 16-probe window, positives passed on one at a time
+     - ``latency_ipv4_32``
+   * - DR6
+     - IPv6 with 128 lengths enabled and the only positive at a short length needs 32 cycles of hashing before that probe, about 69 cycles in all
+     - Medium
+     - None within the four CRC units that the requirements fix. The figure is measured and listed
+     - ``latency_ipv6_128``
+   * - DR7
+     - Results were returned from the contexts, so a finished lookup held its context until every older one had returned, and 16 contexts crossed 8.6 cycles per lookup at about nine reads per lookup
+     - High
+     - Contexts are freed at completion and results wait in 32 result slots. Three-cycle read loop
+     - ``acl4k``
+   * - DR8
+     - Two-group filter windows with joint grants delivered about 2.35 probes per cycle, too few for IPv4 sets with more than 20 source lengths
+     - High
+     - Independent grants per filter half, a 16-probe window and in-order retirement
+     - ``acl4k_len16``, ``acl4k_len24``, ``acl4k_len32``
+   * - DR9
+     - ASAP7 has no enable flops, so holding the 16 x 307-bit key store by multiplexers alone took the estimate to about 50,700 cells
+     - Medium
+     - Stored arrays are written through clock gates, and read ports carry only the fields their readers use
+     - ``make synth``, cells per unit
+   * - DR10
+     - Lowering a table's bound while a lookup was in flight let it run past both bounds, because the walk stopped only when the count equalled the bound
+     - Low
+     - The bound is latched at admission and a read is issued only while the count is below it
+     - ``bound_change``
+   * - DR11
+     - A key matches only R20, in the wildcard trie. Software publishes R10 under the key's /24 with a root commit and then removes R20 with a wildcard write. A lookup that probed the /24 before the first publish and reaches the wildcard trie after the second returns a miss, which no version of the table gives
+     - High
+     - The update procedure requires the drain epoch to reach each publish's epoch before the next publish
+     - ``back_to_back_publish``
+   * - DR12
+     - A key admitted before a table's key type changes to IPv6 reads the new wildcard root with the old type and decodes one word of an IPv6 pair as an IPv4 node, which can return a false hit
+     - High
+     - The ``WILDCARD`` register carries a key type, and a wildcard trie of another type than the lookup's is skipped
+     - ``wildcard_key_type``
+   * - DR13
+     - A reset asserted close to a clock edge during a commit changes the RAM's enable and address pins inside its setup window, which can corrupt a word that the plan declared kept across reset
+     - Medium
+     - RAM contents are undefined after every reset, and software reloads the filter, root table and nodes before it enables a table
+     - ``reset_mid_traffic``
+   * - DR14
+     - Lookups with about ten tries each filled a four-entry trie queue per context, so the in-order front end stalled behind one context and the rate fell to one lookup per 15 cycles or worse
+     - High
+     - Tries wait in one pool of 64 entries shared by all contexts as linked lists, so the front end stalls only when the whole pool is full
+     - ``many_tries``
