@@ -7,6 +7,8 @@ rtl/kac_keyq.sv
 rtl/kac_hash.sv
 rtl/kac_bloom.sv
 rtl/kac_root.sv
+rtl/kac_walk_sched.sv
+rtl/kac_walk_pool.sv
 rtl/kac_walk.sv
 rtl/kac_match.sv
 rtl/kac_rob.sv

@@ -1,0 +1,116 @@
+// Walk scheduler and context age
+
+module kac_walk_sched
+  import kac_pkg::*;
+(
+    input  logic                              clk_i,
+    input  logic                              rst_ni,
+    input  logic                              alloc_valid_i,
+    input  kac_ctx_t                          alloc_ctx_i,
+    input  logic     [NumCtx-1:0]             ready_i,
+    input  logic     [NumCtx-1:0]             ipv6_i,
+    input  logic     [NumCtx-1:0]             bank_i,
+    input  logic     [       1:0]             bank_busy_i,
+    input  logic     [NumCtx-1:0]             start_req_i,
+    input  logic     [NumCtx-1:0]             finish_req_i,
+    output logic     [       1:0][NumCtx-1:0] grant_o,
+    output logic                              grant_ipv6_o,
+    output logic     [NumCtx-1:0]             start_sel_o,
+    output logic     [NumCtx-1:0]             finish_sel_o
+);
+
+  `include "kac_assert.svh"
+
+  // older[i][j] is set when context i was admitted before context j
+  logic [NumCtx-1:0][NumCtx-1:0] older;
+
+  // Keep one age bit per pair of contexts
+  for (genvar i = 0; i < NumCtx; i++) begin : g_row
+    for (genvar j = 0; j < NumCtx; j++) begin : g_col
+      if (i < j) begin : g_pair
+        logic older_q;
+
+        always_ff @(posedge clk_i or negedge rst_ni) begin
+          if (!rst_ni) begin
+            older_q <= 1'b0;
+          end else if (alloc_valid_i && (alloc_ctx_i == kac_ctx_t'(i))) begin
+            older_q <= 1'b0;
+          end else if (alloc_valid_i && (alloc_ctx_i == kac_ctx_t'(j))) begin
+            older_q <= 1'b1;
+          end
+        end
+
+        assign older[i][j] = older_q;
+        assign older[j][i] = !older_q;
+      end else if (i == j) begin : g_self
+        assign older[i][j] = 1'b0;
+      end
+    end
+  end
+
+  // Pick the oldest member of a set
+  function automatic logic [NumCtx-1:0] oldest(logic [NumCtx-1:0] set,
+                                               logic [NumCtx-1:0][NumCtx-1:0] age);
+    logic [NumCtx-1:0] sel;
+    for (int unsigned i = 0; i < NumCtx; i++) begin
+      logic beaten;
+      beaten = 1'b0;
+      for (int unsigned j = 0; j < NumCtx; j++) begin
+        beaten |= set[j] && age[j][i];
+      end
+      sel[i] = set[i] && !beaten;
+    end
+    return sel;
+  endfunction
+
+  logic [NumCtx-1:0] oldest_ready;
+  logic [NumCtx-1:0] ipv4_ready;
+  logic [1:0][NumCtx-1:0] ipv4_pick;
+
+  // Compute the IPv6 and per-bank IPv4 candidates in parallel
+  assign oldest_ready = oldest(ready_i, older);
+  assign ipv4_ready   = ready_i & ~ipv6_i;
+  assign ipv4_pick[0] = oldest(ipv4_ready & ~bank_i, older);
+  assign ipv4_pick[1] = oldest(ipv4_ready & bank_i, older);
+
+  // An IPv6 pair needs both banks and goes only to the oldest ready context
+  assign grant_ipv6_o = |(oldest_ready & ipv6_i) && !(|bank_busy_i);
+
+  for (genvar b = 0; b < 2; b++) begin : g_bank
+    assign grant_o[b] = bank_busy_i[b] ? '0 : (grant_ipv6_o ? oldest_ready : ipv4_pick[b]);
+  end
+
+  // Serve starts and completions oldest first
+  assign start_sel_o  = oldest(start_req_i, older);
+  assign finish_sel_o = oldest(finish_req_i, older);
+
+  // Grants
+  `KAC_ASSERT(grant_onehot0_a, $onehot0(grant_o[0]) && $onehot0(grant_o[1]))
+  `KAC_ASSERT(grant_ready_a, ((grant_o[0] | grant_o[1]) & ~ready_i) == '0)
+  `KAC_ASSERT(grant_busy_a, !(bank_busy_i[0] && |grant_o[0]) && !(bank_busy_i[1] && |grant_o[1]))
+  `KAC_ASSERT(grant_bank_a,
+              ((grant_o[0] & bank_i & ~ipv6_i) | (grant_o[1] & ~bank_i & ~ipv6_i)) == '0)
+  `KAC_ASSERT(grant_ipv6_a, grant_ipv6_o == |((grant_o[0] | grant_o[1]) & ipv6_i))
+  `KAC_ASSERT(grant_ipv6_pair_a, grant_ipv6_o |-> (grant_o[0] == grant_o[1]))
+  `KAC_ASSERT(grant_oldest_a,
+              (bank_busy_i == 2'b00) |-> ((oldest_ready & ~(grant_o[0] | grant_o[1])) == '0))
+  `KAC_ASSERT(select_a, $onehot0(start_sel_o) && $onehot0(finish_sel_o)
+              && ((start_sel_o & ~start_req_i) == '0) && ((finish_sel_o & ~finish_req_i) == '0))
+  `KAC_ASSERT(select_progress_a, (|start_req_i == |start_sel_o) && (|finish_req_i == |finish_sel_o))
+
+`ifdef FORMAL
+  always_comb begin
+    if (rst_ni) begin
+      assert ($onehot0(grant_o[0]) && $onehot0(grant_o[1]));
+      assert (((grant_o[0] | grant_o[1]) & ~ready_i) == '0);
+      assert (!(bank_busy_i[0] && |grant_o[0]) && !(bank_busy_i[1] && |grant_o[1]));
+      assert (((grant_o[0] & bank_i & ~ipv6_i) | (grant_o[1] & ~bank_i & ~ipv6_i)) == '0);
+      assert (!grant_ipv6_o || (grant_o[0] == grant_o[1]));
+      assert ((bank_busy_i != 2'b00) || ((oldest_ready & ~(grant_o[0] | grant_o[1])) == '0));
+      assert ($onehot0(start_sel_o) && $onehot0(finish_sel_o));
+      assert ((|start_req_i == |start_sel_o) && (|finish_req_i == |finish_sel_o));
+    end
+  end
+`endif
+
+endmodule
