@@ -4,6 +4,7 @@ rtl/kac_ram_sp.sv
 rtl/kac_clkgate.sv
 rtl/kac_reg.sv
 rtl/kac_keyq.sv
+rtl/kac_crc32.sv
 rtl/kac_hash.sv
 rtl/kac_bloom.sv
 rtl/kac_root.sv
