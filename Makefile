@@ -1,0 +1,265 @@
+# Kerry-ACL build, test and sign-off
+
+SHELL := /bin/bash
+.SHELLFLAGS := -o pipefail -c
+.DEFAULT_GOAL := ci
+.PHONY: ci lint test elab synth formal coverage mutants cases clean FORCE
+
+BUILD := build
+SEED ?= 1
+TEST_TIMEOUT ?= 1800
+VL_BUILD_JOBS ?= 4
+FLOW_HOME ?= /opt/orfs/flow
+
+# Design sources
+RTL_F := rtl/kac.f
+RTL_SV := $(filter %.sv,$(shell cat $(RTL_F) 2>/dev/null))
+MACRO_SV := rtl/kac_ram_macro.sv
+MODELS := $(sort $(wildcard syn/models/*.v))
+WAIVERS := syn/lint_waivers.vlt
+SLANG_WAIVERS := $(shell sed -n 's|^// slang \(-Wno-[a-z0-9-]*\).*|\1|p' $(WAIVERS))
+COV_EXCLUDE := dv/coverage/exclusions.vlt
+KNOWN_ISSUES := dv/known_issues.txt
+
+# Simulation builds and runs
+VL_SIM := --binary --timing --timescale 1ns/1ps --assert --x-initial unique --x-assign unique \
+  -Wno-fatal --build-jobs $(VL_BUILD_JOBS)
+VL_COV := --coverage-line --coverage-user $(COV_EXCLUDE)
+RUN_ARGS := +verilator+rand+reset+2 +verilator+seed+$(SEED)
+
+# Unit testbenches, one per dv/unit/<unit>/tb.f with top module tb_<unit>
+UNITS := $(patsubst dv/unit/%/tb.f,%,$(wildcard dv/unit/*/tb.f))
+
+# Top-level tests. dv/tb/tests.mk sets TOP_TESTS and, for a test T,
+# CASE_T (a directory under build/cases) and ARGS_T (extra plusargs).
+TOP_TESTS :=
+-include dv/tb/tests.mk
+TOP_BIN := $(BUILD)/top/obj/Vkac_tb
+
+UNIT_RESULTS := $(UNITS:%=$(BUILD)/unit/%/result)
+TOP_RESULTS := $(TOP_TESTS:%=$(BUILD)/top/%/result)
+
+# Build a testbench into $(1), top module $(2), file list $(3), extra options $(4)
+define vl_build
+	@mkdir -p $(1)
+	@echo "build $(2)"
+	@rm -f $(1)/build.ok
+	@if verilator $(VL_SIM) $(4) -f $(3) --top-module $(2) -Mdir $(1) -o $(notdir $@) \
+	    > $(1)/build.log 2>&1; then touch $(1)/build.ok; \
+	  else echo "build of $(2) failed, see $(1)/build.log"; fi
+endef
+
+# Run test $(1) in directory $(2) with binary $(3) and arguments $(4), and
+# write one PASS or FAIL line to $(2)/result
+define vl_run
+	@mkdir -p $(2)
+	@rm -f $(2)/result
+	@echo "run $(1)"
+	@if [ ! -f $(dir $(3))build.ok ]; then \
+	  echo "FAIL $(1): testbench did not build" > $(2)/result; \
+	else \
+	  rc=0; timeout $(TEST_TIMEOUT) $(3) $(RUN_ARGS) $(4) > $(2)/run.log 2>&1 || rc=$$?; \
+	  last=$$(grep -v -e '^- ' -e '^\s*$$' $(2)/run.log | tail -n 1); \
+	  if [ $$rc -eq 0 ] && [ "$$last" = "PASS $(1)" ]; then echo "PASS $(1)"; \
+	  elif [ $$rc -eq 124 ]; then echo "FAIL $(1): wall-clock time-out after $(TEST_TIMEOUT) s"; \
+	  elif grep -q "^FAIL $(1)" $(2)/run.log; then grep -m 1 "^FAIL $(1)" $(2)/run.log; \
+	  else echo "FAIL $(1): exit code $$rc, last line: $${last:0:160}"; fi > $(2)/result; \
+	fi
+	@cat $(2)/result
+endef
+
+# Print the closing count of result files $(1) and fail on an unknown failure
+define summarize
+	@pass=0; fail=0; known=""; unknown=""; \
+	for r in $(1); do \
+	  name=$$(basename $$(dirname $$r)); \
+	  case $$r in */unit/*) name=tb_$$name;; esac; \
+	  line=$$(head -n 1 $$r 2>/dev/null || true); \
+	  if [ "$$line" = "PASS $$name" ]; then pass=$$((pass + 1)); continue; fi; \
+	  fail=$$((fail + 1)); \
+	  [ -n "$$line" ] || echo "FAIL $$name: no result"; \
+	  if grep -q "^$$name[[:space:]]" $(KNOWN_ISSUES) 2>/dev/null; then known="$$known $$name"; \
+	  else unknown="$$unknown $$name"; fi; \
+	done; \
+	for r in $(1); do grep -h "^FIGURE" $$(dirname $$r)/run.log 2>/dev/null || true; done; \
+	echo "$$pass passed, $$fail failed"; \
+	echo "Known failures:$${known:- none}"; \
+	if [ -n "$$unknown" ]; then echo "Unexpected failures:$$unknown"; exit 1; fi
+endef
+
+ci:
+	@status=0; for target in lint test elab mutants; do \
+	  echo "=== make $$target"; start=$$(date +%s); \
+	  if $(MAKE) --no-print-directory $$target; then result=passed; else result=FAILED; status=1; fi; \
+	  echo "=== make $$target $$result in $$(( $$(date +%s) - start )) s"; \
+	  summary="$$summary $$target:$$result"; \
+	done; echo "ci:$$summary"; exit $$status
+
+# Lint --------------------------------------------------------------------
+
+LINT_RUNS := sim macro $(UNITS:%=tb_%) $(if $(wildcard dv/tb/kac_tb.f),kac_tb)
+
+lint: $(LINT_RUNS:%=$(BUILD)/lint/%.status)
+	@awk -F: '/\/\/ slang -Wno-/ { next } \
+	  !/^[[:space:]]*(\/\/|`verilator_config|$$)/ && !/\/\/ *[A-Za-z]/ \
+	  { print FILENAME ":" FNR ": waiver without a reason"; bad = 1 } \
+	  END { exit bad }' $(WAIVERS)
+	@cat $^
+	@! grep -qv "^ok" $^
+
+$(BUILD)/lint/sim.status: FORCE
+	@mkdir -p $(@D)
+	@echo "lint simulation build"
+	@( verilator -Wall --lint-only --top-module kac_top -f $(RTL_F) $(WAIVERS); v=$$?; \
+	  slang -q -Wextra -Werror $(SLANG_WAIVERS) --top kac_top -f $(RTL_F); exit $$((v | $$?)) ) \
+	  > $(@D)/sim.log 2>&1 && echo "ok sim" > $@ || echo "FAIL sim, see $(@D)/sim.log" > $@
+
+$(BUILD)/lint/macro.status: FORCE
+	@mkdir -p $(@D)
+	@echo "lint macro build"
+	@( verilator -Wall --lint-only -DKAC_MACROS --top-module kac_top -f $(RTL_F) $(MACRO_SV) \
+	    $(MODELS) $(WAIVERS); v=$$?; \
+	  slang -q -Wextra -Werror $(SLANG_WAIVERS) -DKAC_MACROS --top kac_top -f $(RTL_F) \
+	    $(MACRO_SV) $(MODELS); exit $$((v | $$?)) ) \
+	  > $(@D)/macro.log 2>&1 && echo "ok macro" > $@ || echo "FAIL macro, see $(@D)/macro.log" > $@
+
+# Testbenches are linted without the style warnings of -Wall
+$(BUILD)/lint/tb_%.status: FORCE
+	@mkdir -p $(@D)
+	@echo "lint tb_$*"
+	@verilator --lint-only --timing --timescale 1ns/1ps --top-module tb_$* -f dv/unit/$*/tb.f $(WAIVERS) \
+	  > $(@D)/tb_$*.log 2>&1 && echo "ok tb_$*" > $@ || echo "FAIL tb_$*, see $(@D)/tb_$*.log" > $@
+
+$(BUILD)/lint/kac_tb.status: FORCE
+	@mkdir -p $(@D)
+	@echo "lint kac_tb"
+	@verilator --lint-only --timing --timescale 1ns/1ps --top-module kac_tb -f dv/tb/kac_tb.f $(WAIVERS) \
+	  > $(@D)/kac_tb.log 2>&1 && echo "ok kac_tb" > $@ || echo "FAIL kac_tb, see $(@D)/kac_tb.log" > $@
+
+# Tests -------------------------------------------------------------------
+
+test: $(UNIT_RESULTS) $(TOP_RESULTS)
+	$(call summarize,$^)
+
+$(BUILD)/unit/%/obj/Vtb: FORCE
+	$(call vl_build,$(BUILD)/unit/$*/obj,tb_$*,dv/unit/$*/tb.f)
+
+$(BUILD)/unit/%/result: $(BUILD)/unit/%/obj/Vtb FORCE
+	$(call vl_run,tb_$*,$(BUILD)/unit/$*,$<)
+
+$(TOP_BIN): FORCE
+	$(call vl_build,$(@D),kac_tb,dv/tb/kac_tb.f)
+
+cases: $(BUILD)/cases/.done
+
+$(BUILD)/cases/.done: $(wildcard dv/scripts/*.py) $(wildcard dv/tests/cases/*/*)
+	@echo "generate cases"
+	@rm -f $@
+	@python3 dv/scripts/kac_cases.py --out $(BUILD)/cases > $(BUILD)/cases.log 2>&1 \
+	  && touch $@ || echo "case generation failed, see $(BUILD)/cases.log"
+
+$(BUILD)/top/%/result: $(TOP_BIN) $(BUILD)/cases/.done FORCE
+	$(call vl_run,$*,$(BUILD)/top/$*,$(TOP_BIN),+test=$* \
+	  $(if $(CASE_$*),+case=$(BUILD)/cases/$(CASE_$*)) $(ARGS_$*))
+
+# Elaboration check ---------------------------------------------------------
+
+elab: $(BUILD)/elab/sim.status $(BUILD)/elab/macro.status
+	@cat $^
+	@! grep -qv "^ok" $^
+
+$(BUILD)/elab/%.status: FORCE
+	@mkdir -p $(@D)
+	@echo "elaborate $* build"
+	@rm -f $(@D)/$*.latches $(@D)/$*.check
+	@yosys -q -l $(@D)/$*.log -p " \
+	  $(if $(filter macro,$*),read_verilog -lib $(MODELS);) \
+	  read_slang -D SYNTHESIS $(if $(filter macro,$*),-D KAC_MACROS) --top kac_top \
+	    -f $(RTL_F) $(if $(filter macro,$*),$(MACRO_SV)); \
+	  hierarchy -check -top kac_top; proc; \
+	  tee -q -o $(@D)/$*.latches select -list t:\$$dlatch t:\$$adlatch t:\$$dlatchsr t:\$$sr; \
+	  flatten; opt_clean; tee -q -o $(@D)/$*.check check" > /dev/null 2>&1 || true
+	@if [ ! -f $(@D)/$*.check ]; then echo "FAIL $* build did not elaborate, see $(@D)/$*.log"; \
+	elif grep -v '^kac_clkgate/' $(@D)/$*.latches | grep -q .; then \
+	  echo "FAIL $* build has unintended latches, see $(@D)/$*.latches"; \
+	elif grep -q -i 'warning' $(@D)/$*.check; then \
+	  echo "FAIL $* build has loops or undriven or multiply driven nets, see $(@D)/$*.check"; \
+	else echo "ok $* build: $$(grep -c . $(@D)/$*.latches) clock-gate latches, check clean"; fi > $@
+
+# Synthesis -----------------------------------------------------------------
+
+synth:
+	@mkdir -p $(BUILD)/synth
+	@echo "synthesize kac_top with the OpenROAD flow"
+	TMPDIR=/tmp KAC_ROOT=$(CURDIR) $(MAKE) --no-print-directory -C $(FLOW_HOME) \
+	  DESIGN_CONFIG=$(CURDIR)/syn/config.mk WORK_HOME=$(CURDIR)/$(BUILD)/synth synth \
+	  > $(BUILD)/synth/flow.log 2>&1 || { tail -n 30 $(BUILD)/synth/flow.log; exit 1; }
+	@echo "time the netlist at the slow corner"
+	@KAC_ROOT=$(CURDIR) WORK_HOME=$(CURDIR)/$(BUILD)/synth FLOW_HOME=$(FLOW_HOME) \
+	  sta -no_init -exit syn/sta.tcl > $(BUILD)/synth/sta.log 2>&1 || { tail -n 30 $(BUILD)/synth/sta.log; exit 1; }
+	@syn/summary.sh $(BUILD)/synth | tee $(BUILD)/synth/summary.txt
+
+# Formal --------------------------------------------------------------------
+
+FORMAL := $(patsubst dv/formal/%.sby,%,$(wildcard dv/formal/*.sby))
+
+formal: $(FORMAL:%=$(BUILD)/formal/%.result)
+	@[ -n "$(FORMAL)" ] || { echo "FAIL formal: no dv/formal/*.sby found"; exit 1; }
+	@cat $^
+	@! grep -qv "^PASS" $^
+
+$(BUILD)/formal/%.result: FORCE
+	@mkdir -p $(@D)
+	@echo "prove $*"
+	@sby -f -d $(BUILD)/formal/$* dv/formal/$*.sby > $(@D)/$*.log 2>&1 || true
+	@mode=$$(awk '$$1 == "mode" { print $$2; exit }' dv/formal/$*.sby); \
+	depth=$$(awk '$$1 == "depth" { print $$2; exit }' dv/formal/$*.sby); \
+	if grep -q "DONE (PASS" $(@D)/$*.log; then verdict=PASS; else verdict=FAIL; fi; \
+	echo "$$verdict $*: mode $${mode:-?}, depth $${depth:-default}, $$(grep -o 'DONE ([A-Z]*, rc=[0-9]*)' $(@D)/$*.log | tail -n 1)" > $@
+	@cat $@
+
+# Coverage ------------------------------------------------------------------
+
+COV_UNIT := $(UNITS:%=$(BUILD)/cov/unit/%/result)
+COV_TOP := $(TOP_TESTS:%=$(BUILD)/cov/top/%/result)
+
+coverage: $(COV_UNIT) $(COV_TOP)
+	@cat $^ | sed 's/^/coverage run: /'
+	@rm -f $(BUILD)/cov/merged.dat
+	@verilator_coverage --write $(BUILD)/cov/merged.dat $(wildcard $(BUILD)/cov/*/*/coverage.dat)
+	@verilator_coverage --annotate $(BUILD)/cov/annotated $(BUILD)/cov/merged.dat > /dev/null
+	@python3 dv/coverage/report.py $(BUILD)/cov/merged.dat
+
+$(BUILD)/cov/unit/%/obj/Vtb: FORCE
+	$(call vl_build,$(BUILD)/cov/unit/$*/obj,tb_$*,dv/unit/$*/tb.f,$(VL_COV))
+
+$(BUILD)/cov/unit/%/result: $(BUILD)/cov/unit/%/obj/Vtb FORCE
+	$(call vl_run,tb_$*,$(BUILD)/cov/unit/$*,$<,+verilator+coverage+file+$(BUILD)/cov/unit/$*/coverage.dat)
+
+$(BUILD)/cov/top/obj/Vkac_tb: FORCE
+	$(call vl_build,$(@D),kac_tb,dv/tb/kac_tb.f,$(VL_COV))
+
+$(BUILD)/cov/top/%/result: $(BUILD)/cov/top/obj/Vkac_tb $(BUILD)/cases/.done FORCE
+	$(call vl_run,$*,$(BUILD)/cov/top/$*,$(BUILD)/cov/top/obj/Vkac_tb,+test=$* \
+	  $(if $(CASE_$*),+case=$(BUILD)/cases/$(CASE_$*)) $(ARGS_$*) \
+	  +verilator+coverage+file+$(BUILD)/cov/top/$*/coverage.dat)
+
+# Mutants -------------------------------------------------------------------
+
+mutants:
+	@dv/mutants/run.sh
+
+# One test by name, for example make run-tb_kac_walk or make run-example13
+run-tb_%: $(BUILD)/unit/%/result
+	@grep -q "^PASS tb_$*$$" $<
+
+run-%: $(BUILD)/top/%/result
+	@grep -q "^PASS $*$$" $<
+
+clean:
+	rm -rf $(BUILD)
+
+# Keep the testbench binaries between runs
+.SECONDARY:
+
+FORCE:

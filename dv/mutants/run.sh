@@ -1,0 +1,97 @@
+#!/usr/bin/env bash
+# Run the mutant table, each fault on its own copy of the tree
+set -euo pipefail
+cd "$(dirname "$0")/../.."
+
+table=${MUTANT_TABLE:-dv/mutants/mutants.tsv}
+jobs=${MUTANT_JOBS:-$(nproc)}
+limit=${MUTANT_TIMEOUT:-1200}
+scope=ci
+if [ "${1:-}" = "--all" ]; then
+  scope=all
+  shift
+fi
+root=$(pwd)
+unset MAKEFLAGS MFLAGS MAKELEVEL
+out=$root/build/mutants
+
+if [ ! -f "$table" ]; then
+  echo "FAIL mutants: $table has not been drawn"
+  exit 1
+fi
+
+# Apply one row to a fresh copy, run its test and classify the outcome
+run_one() {
+  local id=$1 file line class old new test ci waiver dir at target built result
+  IFS=$'\t' read -r _ file line class old new test ci waiver < <(awk -F'\t' -v id="$id" '$1 == id' "$table")
+  dir=$out/$id
+  rm -rf "$dir"
+  mkdir -p "$dir"
+  tar -C "$root" --exclude=./build --exclude=./.git -cf - . | tar -C "$dir" -xf -
+
+  # Find the line, which may have moved since the draw
+  at=$(awk -v n="$line" 'NR == n { sub(/^[ \t]+/, ""); print }' "$dir/$file")
+  if [ "$at" = "$old" ]; then
+    at=$line
+  else
+    at=$(OLD="$old" awk '{ text = $0; sub(/^[ \t]+/, "", text) } text == ENVIRON["OLD"] { print NR }' "$dir/$file")
+    if [ "$(echo "$at" | grep -c .)" != 1 ]; then
+      echo "$id GONE $test $file:$line: line no longer found" > "$out/$id.result"
+      return
+    fi
+  fi
+  NEW="$new" awk -v n="$at" 'NR == n { match($0, /^[ \t]*/); print substr($0, 1, RLENGTH) ENVIRON["NEW"]; next } { print }' \
+    "$dir/$file" > "$dir/$file.mutant"
+  mv "$dir/$file.mutant" "$dir/$file"
+
+  # Run the one test in the copy
+  case $test in
+    tb_*) target=build/unit/${test#tb_}/result built=build/unit/${test#tb_}/obj/build.ok ;;
+    *) target=build/top/$test/result built=build/top/obj/build.ok ;;
+  esac
+  make -C "$dir" --no-print-directory TEST_TIMEOUT="$limit" VL_BUILD_JOBS=2 "$target" > "$dir/make.log" 2>&1 || true
+  result=$(head -n 1 "$dir/$target" 2>/dev/null || true)
+  if [ ! -f "$dir/$built" ]; then
+    echo "$id BUILD-ERROR $test $file:$at: see $dir/make.log"
+  elif [[ $result == *"wall-clock time-out"* ]]; then
+    echo "$id TIMEOUT $test $file:$at"
+  elif [[ $result == "PASS $test" ]]; then
+    echo "$id SURVIVED $test $file:$at${waiver:+ (waived: $waiver)}"
+  elif [ -z "$result" ]; then
+    echo "$id BUILD-ERROR $test $file:$at: no result, see $dir/make.log"
+  else
+    echo "$id KILLED $test $file:$at: ${result:0:120}"
+  fi > "$out/$id.result"
+
+  # Keep the logs, drop the objects
+  rm -rf "$dir"/build/*/obj "$dir"/build/unit/*/obj
+}
+export -f run_one
+export table out root limit
+
+# Pick the rows of this run
+mkdir -p "$out"
+ids=$(awk -F'\t' -v scope="$scope" -v pick="$*" '
+  BEGIN { split(pick, wanted, " "); for (i in wanted) want[wanted[i]] = 1 }
+  $1 ~ /^#/ || NF < 7 { next }
+  pick != "" { if ($1 in want) print $1; next }
+  scope == "all" || $8 == "yes" { print $1 }' "$table")
+total=$(awk -F'\t' '$1 !~ /^#/ && NF >= 7' "$table" | wc -l)
+echo "running $(echo "$ids" | grep -c .) of $total mutants on $jobs jobs"
+for id in $ids; do rm -f "$out/$id.result"; done
+echo "$ids" | grep . | xargs -r -P "$jobs" -I{} bash -c 'run_one {}; cat "$out/{}.result"' || true
+
+# Summarize
+killed=0; survived=0; waived=0; other=0
+for id in $ids; do
+  line=$(cat "$out/$id.result" 2>/dev/null || echo "$id NO-RESULT")
+  case $(echo "$line" | awk '{ print $2 }') in
+    KILLED) killed=$((killed + 1)) ;;
+    SURVIVED) if [[ $line == *"(waived:"* ]]; then waived=$((waived + 1)); else survived=$((survived + 1)); fi ;;
+    *) other=$((other + 1)) ;;
+  esac
+done
+echo "mutants: $killed killed, $survived survived, $waived waived, $other not run to a verdict (build error, time-out or gone)"
+if [ "$survived" -gt 0 ] || [ "$other" -gt 0 ] || [ "$waived" -gt 2 ]; then
+  exit 1
+fi

@@ -1,0 +1,37 @@
+# Kerry-ACL OpenROAD flow configuration
+
+KAC_ROOT ?= $(abspath $(dir $(lastword $(MAKEFILE_LIST)))/..)
+KAC_MACRO_DIR = $(PLATFORM_DIR)
+KAC_MACROS = fakeram7_2048x39 fakeram7_64x256 fakeram7_256x256 fakeram7_256x32 fakeram_32x46
+
+export PLATFORM = asap7
+export DESIGN_NAME = kac_top
+export DESIGN_NICKNAME ?= kac_top
+
+# Sources, with the RAM wrapper mapped onto macros
+export VERILOG_FILES = $(addprefix $(KAC_ROOT)/,$(filter %.sv,$(shell cat $(KAC_ROOT)/rtl/kac.f))) \
+  $(KAC_ROOT)/rtl/kac_ram_macro.sv
+export VERILOG_INCLUDE_DIRS = $(KAC_ROOT)/rtl
+export VERILOG_DEFINES = -D KAC_MACROS
+export VERILOG_TOP_PARAMS ?= NodeWords 2096
+export SDC_FILE = $(KAC_ROOT)/syn/constraint.sdc
+
+# Synthesis
+export SYNTH_HDL_FRONTEND = slang
+export SYNTH_ARGS = -noabc
+export SYNTH_KEEP_MODULES ?= kac_reg kac_keyq kac_hash kac_bloom kac_root kac_walk kac_match kac_rob
+export ADDER_MAP_FILE :=
+export ADDITIONAL_LEFS = $(foreach macro,$(KAC_MACROS),$(KAC_MACRO_DIR)/lef/$(macro).lef)
+export ADDITIONAL_LIBS = $(foreach macro,$(KAC_MACROS),$(KAC_MACRO_DIR)/lib/NLDM/$(macro).lib)
+
+# Corners
+export CORNER = WC
+export CORNERS = WC BC
+export WC_LIB_FILES = $(WC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
+export BC_LIB_FILES = $(BC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
+
+# Layout
+export CORE_UTILIZATION ?= 40
+export PLACE_DENSITY ?= 0.55
+export MACRO_PLACE_HALO = 2 2
+export GDS_ALLOW_EMPTY = fake.*
