@@ -1,0 +1,9 @@
++incdir+rtl
+rtl/kac_pkg.sv
+rtl/kac_ram_sp.sv
+rtl/kac_clkgate.sv
+rtl/kac_walk_pool.sv
+rtl/kac_walk_sched.sv
+rtl/kac_walk.sv
+rtl/kac_match.sv
+dv/unit/kac_walk/tb_kac_walk.sv
