@@ -90,6 +90,7 @@ module tb_kac_bloom;
   int unsigned commits_applied;
   int unsigned probes_accepted;
   longint max_latency;
+  real last_rate;
   bit passed;
   bit failed;
 
@@ -488,6 +489,7 @@ module tb_kac_bloom;
     cycles_before = cycle;
     drive(reset_after);
     rate = real'(probes_accepted - probes_before) / real'(last_accept_cycle - cycles_before + 1);
+    last_rate = rate;
     drain();
     $display("[%0d] %s: %0d lookups, %0d tokens, %0.2f probes per cycle accepted", cycle, name,
              lookups, tokens_checked - tokens_before, rate);
@@ -532,9 +534,10 @@ module tb_kac_bloom;
     k2 = pair_k2[0];
     single_probe(k1, k2, '0, latency);
     $display("[%0d] group accepted to token: %0d cycles", cycle, latency);
+    $display("FIGURE bloom_idle_latency group_to_token_cycles=%0d", latency);
     if (positives_seen == 0) fail("programmed pair probed negative");
 
-    // Clear the low bit in the cycle the group is accepted
+    // Flip each probed bit in the cycle the group is accepted
     strobe = '0;
     strobe.valid = 1'b1;
     strobe.target = CommitFilter;
@@ -633,6 +636,8 @@ module tb_kac_bloom;
 
     fixed_probes = 28;
     run_phase("full rate, 28 lengths per lookup", 300, -1);
+    $display("FIGURE bloom_full_groups probes_per_cycle=%0.2f lengths=%0d", last_rate,
+             fixed_probes);
     fixed_probes = 0;
 
     stall_pct = 30;
