@@ -174,6 +174,7 @@ module tb_kac_walk;
   logic [NumCtx-1:0] ctx_active;
   int unsigned ctx_lk[NumCtx];
   int unsigned ctx_reads[NumCtx];
+  int unsigned ctx_last_read[NumCtx];
   tb_read_t ctx_seen[NumCtx][$];
   logic [NumCtx-1:0] ctx_error_seen;
   logic [NumCtx-1:0] ctx_fresh;
@@ -676,6 +677,16 @@ module tb_kac_walk;
         rd.w0 = lane_word[lane];
         rd.w1 = lk_v6[lk] ? lane_word[1] : '0;
         ctx_seen[c].push_back(rd);
+
+        // Dependent reads of one context are at least three cycles apart
+        if (ctx_reads[c] > 0) begin
+          if (cycle - ctx_last_read[c] < 3) begin
+            error($sformatf("ctx %0d reads %0d cycles apart", c, cycle - ctx_last_read[c]));
+          end
+          if (cycle - ctx_last_read[c] == 3) cover_hit("read_gap3");
+          else cover_hit("read_gap_longer");
+        end
+        ctx_last_read[c] = cycle;
         ctx_reads[c]++;
         if (ctx_reads[c] > lk_bound[lk]) begin
           error($sformatf(
@@ -1580,6 +1591,7 @@ module tb_kac_walk;
       "result_miss",
       "commit_under_walk",
       "commit_other_target",
+      "read_gap3",
       "trie_backpressure",
       "two_lanes",
       "root_drop"
