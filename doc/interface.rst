@@ -204,7 +204,7 @@ The result of a lookup is the matching rule of the table with the lowest ID. Its
    * - Commit to an index outside the target RAM
      - SLVERR, nothing written, commit epoch unchanged
 
-A lookup stops at its first error, so at most one error bit is set. The Bloom filter words carry no parity. A flipped filter bit can make the filter miss a source prefix that uses it, and the lookup then misses the rules of that prefix without an error flag.
+A lookup stops at its first error, so at most one error bit is set. Root entries are read ahead of the node walk, so when a lookup meets both a root-entry parity error and a bound overrun in an earlier trie, either flag may be the one returned, and the order is free. The Bloom filter words carry no parity. A flipped filter bit can make the filter miss a source prefix that uses it, and the lookup then misses the rules of that prefix without an error flag.
 
 Tables in memory
 ----------------
