@@ -171,19 +171,23 @@ elab: $(BUILD)/elab/sim.status $(BUILD)/elab/macro.status
 $(BUILD)/elab/%.status: FORCE
 	@mkdir -p $(@D)
 	@echo "elaborate $* build"
-	@rm -f $(@D)/$*.latches $(@D)/$*.check
+	@rm -f $(@D)/$*.latches $(@D)/$*.check $(@D)/$*.il
 	@yosys -q -l $(@D)/$*.log -p " \
 	  $(if $(filter macro,$*),read_verilog -lib $(MODELS);) \
-	  read_slang -D SYNTHESIS $(if $(filter macro,$*),-D KAC_MACROS) --top kac_top \
+	  read_slang -D SYNTHESIS $(if $(filter macro,$*),-D KAC_MACROS) --keep-hierarchy --top kac_top \
 	    -f $(RTL_F) $(if $(filter macro,$*),$(MACRO_SV)); \
 	  hierarchy -check -top kac_top; proc; \
 	  tee -q -o $(@D)/$*.latches select -list t:\$$dlatch t:\$$adlatch t:\$$dlatchsr t:\$$sr; \
-	  flatten; opt_clean; tee -q -o $(@D)/$*.check check" > /dev/null 2>&1 || true
+	  flatten; opt_clean; tee -q -o $(@D)/$*.check check; write_rtlil $(@D)/$*.il" \
+	  > /dev/null 2>&1 || true
+	@grep -E "^  connect .*[0-9]+'[01z]*x" $(@D)/$*.il > $(@D)/$*.undriven 2>/dev/null || true
 	@if [ ! -f $(@D)/$*.check ]; then echo "FAIL $* build did not elaborate, see $(@D)/$*.log"; \
-	elif grep -v '^kac_clkgate/' $(@D)/$*.latches | grep -q .; then \
+	elif [ -n "$$(grep -v '^kac_clkgate[$$/]' $(@D)/$*.latches)" ]; then \
 	  echo "FAIL $* build has unintended latches, see $(@D)/$*.latches"; \
 	elif grep -q -i 'warning' $(@D)/$*.check; then \
 	  echo "FAIL $* build has loops or undriven or multiply driven nets, see $(@D)/$*.check"; \
+	elif [ -s $(@D)/$*.undriven ]; then \
+	  echo "FAIL $* build has undriven nets, tied to x by the front end, see $(@D)/$*.undriven"; \
 	else echo "ok $* build: $$(grep -c . $(@D)/$*.latches) clock-gate latches, check clean"; fi > $@
 
 # Synthesis -----------------------------------------------------------------
@@ -211,11 +215,21 @@ formal: $(FORMAL:%=$(BUILD)/formal/%.result)
 $(BUILD)/formal/%.result: FORCE
 	@mkdir -p $(@D)
 	@echo "prove $*"
-	@sby -f -d $(BUILD)/formal/$* dv/formal/$*.sby > $(@D)/$*.log 2>&1 || true
-	@mode=$$(awk '$$1 == "mode" { print $$2; exit }' dv/formal/$*.sby); \
-	depth=$$(awk '$$1 == "depth" { print $$2; exit }' dv/formal/$*.sby); \
-	if grep -q "DONE (PASS" $(@D)/$*.log; then verdict=PASS; else verdict=FAIL; fi; \
-	echo "$$verdict $*: mode $${mode:-?}, depth $${depth:-default}, $$(grep -o 'DONE ([A-Z]*, rc=[0-9]*)' $(@D)/$*.log | tail -n 1)" > $@
+	@cd dv/formal && sby -f --prefix $(CURDIR)/$(BUILD)/formal/$* $*.sby > $(CURDIR)/$(@D)/$*.log 2>&1 || true
+	@awk -v name=$* 'FNR == NR { \
+	    if ($$0 ~ /^\[/) section = $$0; \
+	    if (section != "[options]") next; \
+	    task = ""; if ($$1 ~ /:$$/) { task = substr($$1, 1, length($$1) - 1); $$1 = ""; $$0 = substr($$0, 2) } \
+	    if ($$1 == "mode" || $$1 == "depth") option[task, $$1] = $$2; next } \
+	  /\] DONE \(/ { \
+	    task = $$0; sub(/.*_/, "", task); sub(/\].*/, "", task); \
+	    verdict = ($$0 ~ /DONE \(PASS/) ? "PASS" : "FAIL"; \
+	    mode = ((task, "mode") in option) ? option[task, "mode"] : option["", "mode"]; \
+	    depth = ((task, "depth") in option) ? option[task, "depth"] : option["", "depth"]; \
+	    status = $$0; sub(/.*DONE /, "", status); \
+	    print verdict " " name "/" task ": mode " mode ", depth " (depth == "" ? "default" : depth) ", " status; done = 1 } \
+	  END { if (!done) print "FAIL " name ": no task finished, see build/formal/" name ".log" }' \
+	  dv/formal/$*.sby $(@D)/$*.log > $@
 	@cat $@
 
 # Coverage ------------------------------------------------------------------

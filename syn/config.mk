@@ -19,7 +19,7 @@ export SDC_FILE = $(KAC_ROOT)/syn/constraint.sdc
 # Synthesis
 export SYNTH_HDL_FRONTEND = slang
 export SYNTH_ARGS = -noabc
-export SYNTH_KEEP_MODULES ?= kac_reg kac_keyq kac_hash kac_bloom kac_root kac_walk kac_match kac_rob
+export SYNTH_HIERARCHICAL ?= 1
 export ADDER_MAP_FILE :=
 export ADDITIONAL_LEFS = $(foreach macro,$(KAC_MACROS),$(KAC_MACRO_DIR)/lef/$(macro).lef)
 export ADDITIONAL_LIBS = $(foreach macro,$(KAC_MACROS),$(KAC_MACRO_DIR)/lib/NLDM/$(macro).lib)
