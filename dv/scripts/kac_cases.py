@@ -1,0 +1,779 @@
+#!/usr/bin/env python3
+"""Kerry-ACL generated test cases.
+
+Usage:
+  kac_cases.py --out DIR [CASE ...]
+
+Writes one directory per case under DIR (all cases when none is named):
+tables.txt, rules.txt (and rules.<n>.txt for updates), prog.txt, keys.txt,
+filter.txt, and expect.txt where a fault makes some keys differ from the
+linear-search result. Every case is replayed and cross-checked with
+kac_search.py before the script moves on, and a failed check stops it with
+a non-zero exit. Seeds are fixed, so the output is the same on every run.
+"""
+
+import argparse
+import os
+import random
+import sys
+import time
+
+sys.path.insert(0, os.path.dirname(os.path.abspath(__file__)))
+import kac_tables as kt  # noqa: E402
+import kac_ruleset as rs  # noqa: E402
+import kac_search as ks  # noqa: E402
+
+HERE = os.path.dirname(os.path.abspath(__file__))
+HAND_CASES = os.path.join(HERE, "..", "tests", "cases")
+ANY = (0, 0xFFFF)
+
+
+def cfg(table, ktype, default_action=None, bound=kt.BOUND_MAX):
+    if default_action is None:
+        default_action = 0xD000 | table
+    return kt.TableCfg(table, ktype, default_action, bound)
+
+
+def rule(rid, table, ktype, src, slen, dst, dlen, sport=ANY, dport=ANY, proto=None,
+         action=None):
+    pany = 1 if proto is None else 0
+    return kt.clean_rule(kt.Rule(rid, table, ktype, src, slen, dst, dlen, sport[0], sport[1],
+                                 dport[0], dport[1], proto or 0, pany,
+                                 0xA000 | rid if action is None else action))
+
+
+def renumber(rules, first_id, stride=1):
+    return [item._replace(rid=first_id + stride * position)
+            for position, item in enumerate(sorted(rules, key=lambda r: r.rid))]
+
+
+def load_model(program, node_words=kt.NODE_WORDS):
+    """Replay the load part of a program and return the host model."""
+    model = ks.HostModel(node_words)
+    for line in program.lines:
+        fields = line.split()
+        if fields[0] in ("DRAIN", "PUBLISH"):
+            break
+        if fields[0] == "W":
+            model.write(int(fields[1], 16), int(fields[2], 16))
+    return model
+
+
+def preview(tables, rules, extra=None):
+    builder, program, _ = kt.build_program(tables, [rules], extra=extra)
+    model = load_model(program)
+    return builder, model, ks.Searcher(model)
+
+
+def emit(out, name, tables, versions, keys, extra=None, readback=False, faults=None,
+         reads=True, stats=None):
+    """Build, write and cross-check one case."""
+    directory = os.path.join(out, name)
+    os.makedirs(directory, exist_ok=True)
+    for stale in os.listdir(directory):
+        os.remove(os.path.join(directory, stale))
+    builder, program, reports = kt.build_program(tables, versions, readback=readback,
+                                                 extra=extra)
+    kt.write_tables(os.path.join(directory, "tables.txt"), tables)
+    kt.write_rules(os.path.join(directory, "rules.txt"), versions[0])
+    for version in range(1, len(versions)):
+        kt.write_rules(os.path.join(directory, f"rules.{version}.txt"), versions[version])
+    with open(os.path.join(directory, "prog.txt"), "w") as handle:
+        handle.write(program.text())
+    kt.write_filter_list(os.path.join(directory, "filter.txt"), builder)
+
+    counts = None
+    if reads:
+        model = load_model(program)
+        searcher = ks.Searcher(model)
+        counts = [searcher.run(table, key, bound=kt.BOUND_MAX)[1] for table, key in keys]
+    rs.write_keys(os.path.join(directory, "keys.txt"), keys, counts)
+    if faults:
+        with open(os.path.join(directory, "expect.txt"), "w") as handle:
+            handle.write("# key_index hit rule action error\n")
+            for index in sorted(faults):
+                hit, rid, action, error = faults[index]
+                handle.write(f"{index:x} {hit:x} {rid:03x} {action:04x} {error:x}\n")
+    if stats:
+        with open(os.path.join(directory, "stats.txt"), "w") as handle:
+            for line in stats:
+                handle.write(f"# {line}\n")
+
+    ks.check_case(directory, log=lambda text: None)
+    words = sum(1 for bank in builder.image.banks for word in bank if word is not None)
+    detail = f"{len(versions[0])} rules, {len(keys)} keys, {words} node words"
+    if reports:
+        copies = max(max(report["copies"]) for report in reports)
+        detail += f", {len(reports)} updates (at most {copies} new words per bank)"
+    if builder.moved:
+        detail += f", {builder.moved} moved to wildcard"
+    print(f"  {name}: {detail}, {len(program.lines)} program lines", flush=True)
+    return builder, counts
+
+
+def keys_from(seed, rules, tables, count, share=0.5):
+    return rs.draw_keys(seed, rules, tables, count, share)
+
+
+# Cases
+
+
+def case_example13(out):
+    folder = os.path.join(HAND_CASES, "example13")
+    tables = kt.read_tables(os.path.join(folder, "tables.txt"))
+    rules = kt.read_rules(os.path.join(folder, "rules.txt"))
+    keys = [(table, key) for table, key, _ in ks.read_keys(os.path.join(folder, "keys.txt"))]
+    paper = ks.linear_search(rules, keys[0][0], keys[0][1])
+    if paper is None or paper.rid != 4:
+        raise ks.CaseError("example13: the reference key does not give R4")
+    rng = random.Random("example13")
+    ports = [0, 25, 53, 67, 443, 1023, 1024, 2788, 5632, 65535]
+    for _ in range(400):
+        src = rng.getrandbits(6) << 26 | (rng.getrandbits(26) if rng.random() < 0.5 else 0)
+        dst = rng.getrandbits(6) << 26 | (rng.getrandbits(26) if rng.random() < 0.5 else 0)
+        keys.append((0, rs.make_key(src, dst, rng.choice(ports), rng.choice(ports),
+                                    rng.choice([4, 6, 17]))))
+    for item in rules:
+        keys.append((0, rs.key_in_rule(rng, item)))
+
+    def extra(builder, program):
+        # Check unmapped addresses and out-of-range commits
+        program.read_error(0x030)
+        program.write_error(0x030, 0x1)
+        program.write_error(0x05C, 0x1)
+        program.read_error(0x100 + 0x24)
+        program.read_error(0x300)
+        program.write_error(kt.REG_COMMIT, kt.TARGET_FILTER << 16 | 0x100)
+        program.write_error(kt.REG_COMMIT, kt.TARGET_NODE0 << 16 | builder.node_words)
+        program.write_error(kt.REG_COMMIT, kt.TARGET_NODE1 << 16 | 0xFFF)
+        program.read(kt.REG_VERSION, kt.VERSION_VALUE)
+        program.read(kt.REG_COMMIT, 0)
+        program.write(kt.REG_ID, 0)
+        program.read(kt.REG_ID, kt.ID_VALUE)
+
+    emit(out, "example13", tables, [rules], keys, extra=extra, readback=True)
+
+
+def case_ipv4_random_1k(out):
+    tables = {0: cfg(0, kt.IPV4)}
+    rules = rs.random_rules("ipv4_random_1k", 1000)
+    emit(out, "ipv4_random_1k", tables, [rules],
+         keys_from("ipv4_random_1k-keys", rules, tables, 2500))
+
+
+def case_ipv6_random(out):
+    tables = {0: cfg(0, kt.IPV6)}
+    rules = rs.random_rules("ipv6_random", 600, ktype=kt.IPV6)
+    emit(out, "ipv6_random", tables, [rules],
+         keys_from("ipv6_random-keys", rules, tables, 1500))
+
+
+def case_tables8_mix(out):
+    tables = {}
+    rules = []
+    first = 0
+    for table in range(8):
+        ktype = kt.IPV6 if table % 2 else kt.IPV4
+        count = 150 if ktype == kt.IPV6 else 300
+        tables[table] = cfg(table, ktype)
+        rules += rs.acl_rules(f"tables8_mix-{table}", count, table, first, ktype)
+        first += count
+    emit(out, "tables8_mix", tables, [rules],
+         keys_from("tables8_mix-keys", rules, tables, 3000), readback=True)
+
+
+def find_collision(rng, table, ktype, length, target_k1, width):
+    """Draw prefixes of length in table until one hashes to target_k1."""
+    while True:
+        src = rng.getrandbits(width) & kt.prefix_mask(length, width)
+        if kt.hash_prefix(table, ktype, src, length)[0] == target_k1:
+            return src
+
+
+def case_k1_collision(out):
+    rng = random.Random("k1_collision")
+    tables = {0: cfg(0, kt.IPV4), 1: cfg(1, kt.IPV4)}
+    rules = renumber(rs.acl_rules("k1_collision", 200, 0, 0), 100)
+    first_src = 0x0A0B0C00
+    k1 = kt.hash_prefix(0, kt.IPV4, first_src, 24)[0]
+    same_table = find_collision(rng, 0, kt.IPV4, 16, k1, 32)
+    other_table = find_collision(rng, 1, kt.IPV4, 20, k1, 32)
+    forced = [(0, first_src, 24), (0, same_table, 16), (1, other_table, 20)]
+    rid = 0
+    for table, src, slen in forced:
+        for dst_len in (32, 24, 16, 0):
+            dst = rng.getrandbits(32)
+            rules.append(rule(rid, table, kt.IPV4, src, slen, dst, dst_len,
+                              dport=(rng.choice(rs.COMMON_PORTS),) * 2, proto=6))
+            rid += 1
+    keys = keys_from("k1_collision-keys", rules, tables, 600)
+    for item in rules[-12:]:
+        for _ in range(40):
+            keys.append((item.table, rs.key_in_rule(rng, item)))
+    emit(out, "k1_collision", tables, [rules], keys)
+
+
+def positive_lengths(searcher, table, key):
+    trace = {}
+    searcher.run(table, key, bound=kt.BOUND_MAX, trace=trace)
+    return trace
+
+
+def case_false_positive(out):
+    tables = {0: cfg(0, kt.IPV4)}
+    rules = rs.acl_rules("false_positive", 3000)
+    builder, model, searcher = preview(tables, rules)
+    rng = random.Random("false_positive")
+    chosen = []
+    tries = 0
+    while len(chosen) < 300 and tries < 200000:
+        tries += 1
+        key = rs.random_key(rng, kt.IPV4)
+        src = key >> 168
+        trace = positive_lengths(searcher, 0, key)
+        for length, k1 in trace["positive"]:
+            masked = src & kt.prefix_mask(length, 32)
+            entry = model.roots[k1]
+            if (0, length, masked) not in builder.prefix_count and entry >> 26 & 1:
+                chosen.append((0, key))
+                break
+    if len(chosen) < 300:
+        raise ks.CaseError("false_positive: too few false-positive keys found")
+    keys = chosen + keys_from("false_positive-keys", rules, tables, 300, 1.0)
+    emit(out, "false_positive", tables, [rules], keys,
+         stats=[f"{len(chosen)} false-positive keys from {tries} random keys"])
+
+
+def nested_rules(base, lengths, table, first_id, dport_hit, dport_miss, rng):
+    """One rule per nested source prefix of base, longest prefix lowest priority."""
+    rules = []
+    for position, length in enumerate(sorted(lengths)):
+        port = dport_hit if position == 0 else dport_miss
+        rules.append(rule(first_id + len(lengths) - 1 - position, table, kt.IPV4, base, length,
+                          rng.getrandbits(32), 0, dport=(port, port), proto=6))
+    return rules
+
+
+def case_visited_full(out):
+    rng = random.Random("visited_full")
+    tables = {0: cfg(0, kt.IPV4)}
+    lengths = list(range(32, 12, -1))
+    rules = []
+    bases = []
+    while len(bases) < 6:
+        base = rng.getrandbits(32)
+        k1s = [kt.hash_prefix(0, kt.IPV4, base, length)[0] for length in lengths]
+        if len(set(k1s)) != len(k1s):
+            continue
+        bases.append(base)
+    while True:
+        base = rng.getrandbits(32)
+        k1s = [kt.hash_prefix(0, kt.IPV4, base, length)[0] for length in lengths]
+        if len(set(k1s[:16])) == 16 and set(k1s[16:]) & set(k1s[:16]):
+            bases.append(base)
+            break
+    for group, base in enumerate(bases):
+        rules += nested_rules(base, lengths, 0, group * 32, 80, 443, rng)
+    keys = []
+    for base in bases:
+        for _ in range(20):
+            src = base ^ rng.getrandbits(12) if rng.random() < 0.5 else base
+            keys.append((0, rs.make_key(src, rng.getrandbits(32), 1234,
+                                        rng.choice([80, 443, 22]), 6)))
+    emit(out, "visited_full", tables, [rules], keys,
+         stats=["20 nested source prefixes per group", "last group repeats a k1 after the "
+                "visited set is full"])
+
+
+def pick_trie(builder, limit, rng, exclude=()):
+    """Return the key of a k1 trie with at most limit rules, largest first."""
+    candidates = [(len(trie.rules), key) for key, trie in builder.tries.items()
+                  if key[0] == "k1" and 4 <= len(trie.rules) <= limit and key not in exclude]
+    candidates.sort(reverse=True)
+    return candidates[rng.randrange(min(3, len(candidates)))][1]
+
+
+def modify(rng, item):
+    port = rng.choice(rs.COMMON_PORTS)
+    return item._replace(action=rng.getrandbits(16), dplo=port, dphi=port, pany=0,
+                         proto=rs.PROTO_TCP)
+
+
+def case_commit_in_flight(out):
+    rng = random.Random("commit_in_flight")
+    tables = {0: cfg(0, kt.IPV4)}
+    rules = renumber(rs.acl_rules("commit_in_flight", 1000), 1, 2)
+    builder, _, _ = preview(tables, rules)
+    key = pick_trie(builder, 40, rng)
+    trie_rules = sorted(builder.tries[key].rules.values())
+    changed = {item.rid: modify(rng, item) for item in trie_rules}
+    first = trie_rules[0]
+    inserted = first._replace(rid=first.rid - 1, action=0xBEEF, dlen=0, dst=0)
+    version1 = [changed.get(item.rid, item) for item in rules] + [inserted]
+    keys = keys_from("commit_in_flight-keys", rules, tables, 500)
+    for _ in range(1500):
+        item = rng.choice(trie_rules + list(changed.values()) + [inserted])
+        keys.append((0, rs.key_in_rule(rng, item)))
+    emit(out, "commit_in_flight", tables, [rules, version1], keys, reads=False)
+
+
+def case_back_to_back_publish(out):
+    rng = random.Random("back_to_back_publish")
+    tables = {0: cfg(0, kt.IPV4)}
+    rules = renumber(rs.acl_rules("back_to_back_publish", 1000), 1, 2)
+    builder, _, _ = preview(tables, rules)
+    first_key = pick_trie(builder, 40, rng)
+    second_key = pick_trie(builder, 40, rng, exclude=(first_key,))
+    first_rules = sorted(builder.tries[first_key].rules.values())
+    second_rules = sorted(builder.tries[second_key].rules.values())
+    version1 = [modify(rng, item) if item in first_rules else item for item in rules]
+    inserted = second_rules[0]._replace(rid=second_rules[0].rid - 1, action=0xCAFE)
+    version2 = [modify(rng, item) if item in second_rules[1:] else item
+                for item in version1] + [inserted]
+    keys = keys_from("back_to_back_publish-keys", rules, tables, 500)
+    for _ in range(1500):
+        item = rng.choice(first_rules + second_rules)
+        keys.append((0, rs.key_in_rule(rng, item)))
+    emit(out, "back_to_back_publish", tables, [rules, version1, version2], keys, reads=False)
+
+
+def case_wildcard_key_type(out):
+    tables = {0: cfg(0, kt.IPV4), 1: cfg(1, kt.IPV6)}
+    rules4 = [item for item in rs.acl_rules("wildcard_key_type-4", 300, 0, 16) if item.slen]
+    rules6 = [item for item in rs.acl_rules("wildcard_key_type-6", 200, 1, 400, kt.IPV6)
+              if item.slen]
+    rules = rules4 + rules6
+
+    def extra(builder, program):
+        # Leave an all-matching trie of the other key type behind each WILDCARD
+        program.comment("wildcard tries of the other key type")
+        stale6 = rule(0, 0, kt.IPV6, 0, 0, 0, 0)
+        addr6 = builder.memory.alloc_pair()
+        words = kt.encode_node(stale6, 0, kt.NULL_PTR, kt.NULL_PTR, kt.NULL_PTR)
+        for bank in range(2):
+            builder.image.banks[bank][addr6] = words[bank]
+            program.node(bank, addr6, words[bank])
+        stale4 = rule(1, 1, kt.IPV4, 0, 0, 0, 0)
+        addr4 = builder.memory.alloc_pair()
+        word = kt.encode_node(stale4, 0, kt.NULL_PTR, kt.NULL_PTR, kt.NULL_PTR)[0]
+        poisoned = 1 << 223
+        for bank, value in ((0, word), (1, poisoned)):
+            builder.image.banks[bank][addr4] = value
+            program.node(bank, addr4, value)
+        for table, ktype, addr in ((0, kt.IPV6, addr6), (1, kt.IPV4, addr4)):
+            value = kt.encode_wildcard(1, ktype, addr, 0)
+            builder.image.settings[table].wildcard = value
+            program.table_reg(table, kt.TBL_WILDCARD, value)
+
+    keys = keys_from("wildcard_key_type-keys", rules, tables, 1500)
+    emit(out, "wildcard_key_type", tables, [rules], keys, extra=extra)
+
+
+def forced_moves(rng, claim_rules, table, ktype, first_id, count):
+    """Rules of table whose source prefixes share k1 with claim_rules' prefixes."""
+    width = kt.WIDTH[ktype]
+    targets = sorted({kt.hash_prefix(item.table, item.ktype, item.src, item.slen)[0]
+                      for item in claim_rules if item.slen})
+    rng.shuffle(targets)
+    moved = []
+    for position, k1 in enumerate(targets[:count]):
+        length = rng.choice([48, 64, 128] if ktype == kt.IPV6 else [16, 24, 32])
+        src = find_collision(rng, table, ktype, length, k1, width)
+        for copy in range(2):
+            moved.append(rule(first_id + 2 * position + copy, table, ktype, src, length,
+                              rng.getrandbits(width), rng.choice([0, width // 2, width]),
+                              dport=(rng.choice(rs.COMMON_PORTS),) * 2 if copy else ANY,
+                              proto=6 if copy else None))
+    return moved
+
+
+def case_type_mismatch_k1(out):
+    rng = random.Random("type_mismatch_k1")
+    tables = {0: cfg(0, kt.IPV4), 1: cfg(1, kt.IPV6)}
+    rules4 = rs.acl_rules("type_mismatch_k1-4", 1000, 0, 0)
+    rules6 = rs.acl_rules("type_mismatch_k1-6", 1000, 1, 1000, kt.IPV6)
+    rules = rules4 + rules6
+    rules += forced_moves(rng, rules4, 1, kt.IPV6, 2000, 10)
+    rules += forced_moves(rng, rules6, 0, kt.IPV4, 2100, 10)
+    builder, model, searcher = preview(tables, rules)
+    chosen = []
+    tries = 0
+    while len(chosen) < 300 and tries < 100000:
+        tries += 1
+        table = rng.randrange(2)
+        key = rs.random_key(rng, tables[table].ktype)
+        trace = positive_lengths(searcher, table, key)
+        for k1 in trace["roots"]:
+            entry = model.roots[k1]
+            if entry >> 26 & 1 and entry >> 25 & 1 != tables[table].ktype:
+                chosen.append((table, key))
+                break
+    if len(chosen) < 300:
+        raise ks.CaseError("type_mismatch_k1: too few keys reach a root of the other type")
+    keys = chosen + [(item.table, rs.key_in_rule(rng, item)) for item in rules[2000:]
+                     for _ in range(10)]
+    keys += keys_from("type_mismatch_k1-keys", rules, tables, 500)
+    emit(out, "type_mismatch_k1", tables, [rules], keys,
+         stats=[f"{len(chosen)} keys reach a root entry of the other key type "
+                f"from {tries} random keys"])
+
+
+def case_moved_to_wildcard(out):
+    rng = random.Random("moved_to_wildcard")
+    tables = {0: cfg(0, kt.IPV6), 1: cfg(1, kt.IPV4)}
+    claim = rs.acl_rules("moved_to_wildcard-4", 400, 1, 0)
+    own = [item for item in rs.acl_rules("moved_to_wildcard-6", 300, 0, 500, kt.IPV6)
+           if item.slen]
+    moved = forced_moves(rng, claim, 0, kt.IPV6, 1000, 12)
+    rules = claim + own + moved
+    extra_move = forced_moves(random.Random("moved_to_wildcard-update"), claim, 0, kt.IPV6,
+                              1100, 1)[:1]
+    version1 = [item._replace(action=item.action ^ 0x5555) if item in moved[:6] else item
+                for item in rules] + extra_move
+    keys = [(0, rs.key_in_rule(rng, item)) for item in moved + extra_move for _ in range(20)]
+    keys += keys_from("moved_to_wildcard-keys", rules, tables, 600)
+    emit(out, "moved_to_wildcard", tables, [rules, version1], keys, reads=False)
+
+
+def case_long_list(out):
+    tables = {0: cfg(0, kt.IPV4, bound=1100), 1: cfg(1, kt.IPV4, bound=1099)}
+    rules = []
+    for table in range(2):
+        for position in range(1100):
+            port = 1000 + position
+            rules.append(rule(table * 1100 + position, table, kt.IPV4, 0, 0, 0, 0,
+                              dport=(port, port), proto=17))
+    keys = []
+    for table in range(2):
+        for port in (2099, 1000, 1549, 999, 2100):
+            for proto in (17, 6):
+                keys.append((table, rs.make_key(0x0A000001, 0xC0A80001, 5000, port, proto)))
+    emit(out, "long_list", tables, [rules], keys,
+         stats=["table 0 bound 1100 equals the reads of its longest key",
+                "table 1 bound 1099 is one below"])
+
+
+def case_bound_cases(out):
+    rng = random.Random("bound_cases")
+    tables = {table: cfg(table, kt.IPV4) for table in range(4)}
+    rules = []
+    for table in range(4):
+        rules += rs.acl_rules(f"bound_cases-{table}", 300, table, 300 * table)
+    keys = keys_from("bound_cases-keys", rules, tables, 4000)
+    _, _, searcher = preview(tables, rules)
+    reads = [searcher.run(table, key, bound=kt.BOUND_MAX)[1] for table, key in keys]
+    chosen = []
+    bounds = {}
+    for table in range(4):
+        counts = sorted(reads[position] for position in range(len(keys))
+                        if keys[position][0] == table)
+        present = set(counts)
+        goal = [0, 1, counts[len(counts) // 2], counts[-1] - 1][table]
+        pairs = [count for count in present if count + 1 in present]
+        if not pairs:
+            raise ks.CaseError(f"bound_cases: table {table} has no keys one read apart")
+        wanted = min(pairs, key=lambda count: (abs(count - goal), count))
+        bounds[table] = wanted
+        for position, (key_table, key) in enumerate(keys):
+            if key_table == table and reads[position] in (wanted, wanted + 1, wanted + 2):
+                chosen.append((key_table, key))
+        chosen += [key for key in keys if key[0] == table][:100]
+    rng.shuffle(chosen)
+    tables = {table: cfg(table, kt.IPV4, bound=bounds[table]) for table in range(4)}
+    emit(out, "bound_cases", tables, [rules], chosen,
+         stats=[f"table {table} bound {bounds[table]}" for table in range(4)])
+
+
+def case_node_parity(out):
+    tables = {0: cfg(0, kt.IPV4), 1: cfg(1, kt.IPV6)}
+    rules = rs.acl_rules("node_parity-4", 500, 0, 0)
+    rules += rs.acl_rules("node_parity-6", 200, 1, 500, kt.IPV6)
+    keys = keys_from("node_parity-keys", rules, tables, 3000)
+    _, model, searcher = preview(tables, rules)
+    usage = {0: {}, 1: {}}
+    traces = []
+    for table, key in keys:
+        trace = positive_lengths(searcher, table, key)
+        traces.append(trace["nodes"])
+        for ptr in set(trace["nodes"]):
+            usage[table][ptr] = usage[table].get(ptr, 0) + 1
+    ranked4 = sorted(usage[0].items(), key=lambda item: (-item[1], item[0]))
+    ranked6 = sorted(usage[1].items(), key=lambda item: (-item[1], item[0]))
+    bad4 = [next(ptr for ptr, _ in ranked4[len(ranked4) // 20:] if ptr >> 12 == bank)
+            for bank in range(2)]
+    bad6 = [ranked6[0][0], ranked6[len(ranked6) // 10][0]]
+    faults = {}
+    for position, (table, key) in enumerate(keys):
+        bad = bad4 if table == 0 else bad6
+        if set(bad) & set(traces[position]):
+            faults[position] = (0, 0, tables[table].default_action, ks.PARITY)
+
+    def extra(builder, program):
+        # Flip the parity of an IPv4 word in each bank and of each word of an IPv6 pair
+        program.comment("words committed with wrong parity")
+        for ptr in bad4:
+            bank, addr = ptr >> 12, ptr & 0xFFF
+            program.node(bank, addr, builder.image.banks[bank][addr] ^ 1 << 223)
+        for bank, addr in enumerate(bad6):
+            program.node(bank, addr, builder.image.banks[bank][addr] ^ 1 << 223)
+
+    emit(out, "node_parity", tables, [rules], keys, extra=extra, faults=faults,
+         stats=[f"IPv4 words {bad4[0]:04x} and {bad4[1]:04x} fail parity",
+                f"bank-0 word of IPv6 pair {bad6[0]:03x} and bank-1 word of pair "
+                f"{bad6[1]:03x} fail parity",
+                f"{len(faults)} keys reach them"])
+
+
+def case_root_parity(out):
+    rng = random.Random("root_parity")
+    tables = {0: cfg(0, kt.IPV4), 1: cfg(1, kt.IPV6)}
+    rules = rs.acl_rules("root_parity-4", 1000, 0, 0)
+    rules += rs.acl_rules("root_parity-6", 800, 1, 1000, kt.IPV6)
+    keys = keys_from("root_parity-keys", rules, tables, 2000)
+    for _ in range(6000):
+        keys.append((0, rs.random_key(rng, kt.IPV4)))
+    _, model, searcher = preview(tables, rules)
+    traces = [positive_lengths(searcher, table, key)["roots"] for table, key in keys]
+    same_type = {}
+    other_type = {}
+    for position, (table, key) in enumerate(keys):
+        for k1 in traces[position]:
+            entry = model.roots[k1]
+            if table == 0 and entry >> 26 & 1:
+                target = same_type if entry >> 25 & 1 == 0 else other_type
+                target[k1] = target.get(k1, 0) + 1
+    bad_same = max(same_type.items(), key=lambda item: (item[1], -item[0]))[0]
+    bad_other = max(other_type.items(), key=lambda item: (item[1], -item[0]))[0]
+    faults = {}
+    for position, (table, key) in enumerate(keys):
+        if bad_same in traces[position] or bad_other in traces[position]:
+            faults[position] = (0, 0, tables[table].default_action, ks.PARITY)
+    keys_kept = []
+    kept_faults = {}
+    for position, item in enumerate(keys):
+        if position in faults or position < 2000:
+            if position in faults:
+                kept_faults[len(keys_kept)] = faults[position]
+            keys_kept.append(item)
+
+    def extra(builder, program):
+        # Flip the parity of a root entry of each key type
+        program.comment("root entries committed with wrong parity")
+        for k1 in (bad_same, bad_other):
+            program.root(k1, builder.image.roots[k1] ^ 1 << 27)
+
+    emit(out, "root_parity", tables, [rules], keys_kept, extra=extra, faults=kept_faults,
+         stats=[f"root entries {bad_same:03x} (IPv4) and {bad_other:03x} (IPv6, reached "
+                "by IPv4 false positives) fail parity", f"{len(kept_faults)} keys reach them"])
+
+
+def case_full_update(out):
+    rng = random.Random("full_update")
+    tables = {0: cfg(0, kt.IPV4)}
+    rules = rs.acl_rules("full_update", 4096)
+    builder, _, _ = preview(tables, rules)
+    versions = [rules]
+    touched = []
+    used = set()
+    current = {item.rid: item for item in rules}
+    for _ in range(12):
+        key = pick_trie(builder, 40, rng, exclude=used)
+        used.add(key)
+        members = sorted(builder.tries[key].rules)
+        picked = rng.sample(members, min(3, len(members)))
+        for rid in picked:
+            item = current[rid]
+            if rng.random() < 0.5:
+                item = item._replace(dst=rng.getrandbits(32), dlen=rng.choice([24, 32]))
+            current[rid] = modify(rng, kt.clean_rule(item))
+            touched.append(current[rid])
+            touched.append(builder.rules[rid])
+        versions.append(sorted(current.values()))
+    keys = keys_from("full_update-keys", rules, tables, 2000)
+    keys += [(0, rs.key_in_rule(rng, rng.choice(touched))) for _ in range(2000)]
+    emit(out, "full_update", tables, versions, keys, reads=False)
+
+
+def case_many_tries(out):
+    rng = random.Random("many_tries")
+    tables = {0: cfg(0, kt.IPV4)}
+    lengths = [8, 11, 14, 16, 18, 20, 22, 24, 27, 30]
+    rules = []
+    bases = [rng.getrandbits(32) for _ in range(150)]
+    rid = 0
+    for base in bases:
+        for position, length in enumerate(sorted(lengths, reverse=True)):
+            for copy in range(2):
+                port = rng.choice(rs.COMMON_PORTS)
+                rules.append(rule(4095 - rid, 0, kt.IPV4, base, length, rng.getrandbits(32),
+                                  rng.choice([0, 8, 16]), dport=(port, port), proto=6))
+                rid += 1
+    keys = []
+    for _ in range(2000):
+        base = rng.choice(bases)
+        keys.append((0, rs.make_key(base ^ rng.getrandbits(2), rng.getrandbits(32), 40000,
+                                    rng.choice(rs.COMMON_PORTS), 6)))
+    emit(out, "many_tries", tables, [rules], keys,
+         stats=["10 nested source prefixes per key, longest prefix lowest priority"])
+
+
+def filter_stats(builder, searcher, keys, tables):
+    """Filter fill and the false-positive rate over the probes of absent prefixes."""
+    ones = [sum(bin(word).count("1") for word in builder.image.filter[half * 128:
+                                                                     half * 128 + 128])
+            for half in range(2)]
+    probes = 0
+    false = 0
+    for table, key in keys:
+        settings = searcher.model.settings[table]
+        width = kt.WIDTH[settings.ktype]
+        src = ks.split_key(key, settings.ktype)[0]
+        vector = settings.length_vector()
+        for length in range(width, 0, -1):
+            if not vector >> length & 1:
+                continue
+            masked = src & kt.prefix_mask(length, width)
+            if (table, length, masked) in builder.prefix_count:
+                continue
+            probes += 1
+            k1, k2 = ks.hash_key(table, settings.ktype, src, length)
+            model = searcher.model
+            if (model.filter[k1 >> 5] >> (k1 & 31) & 1
+                    and model.filter[128 + (k2 >> 5)] >> (k2 & 31) & 1):
+                false += 1
+    lengths = bin(searcher.model.settings[0].length_vector()).count("1")
+    return [f"prefixes {len(builder.prefix_count)}, enabled lengths {lengths}",
+            f"filter fill k1 half {ones[0]}/4096 ({100 * ones[0] / 4096:.1f}%), "
+            f"k2 half {ones[1]}/4096 ({100 * ones[1] / 4096:.1f}%)",
+            f"false positives {false}/{probes} probes of absent prefixes "
+            f"({100 * false / max(probes, 1):.2f}%)"]
+
+
+def big_case(out, name, ktype, count, lengths=None):
+    tables = {0: cfg(0, ktype)}
+    rules = rs.acl_rules(name, count, 0, 0, ktype, lengths)
+    keys = keys_from(f"{name}-keys", rules, tables, 20000)
+    builder, _, searcher = preview(tables, rules)
+    stats = filter_stats(builder, searcher, keys, tables)
+    emit(out, name, tables, [rules], keys, stats=stats)
+    for line in stats:
+        print(f"    {line}", flush=True)
+
+
+def case_acl4k(out):
+    big_case(out, "acl4k", kt.IPV4, 4096)
+
+
+def case_acl4k_len16(out):
+    big_case(out, "acl4k_len16", kt.IPV4, 4096, rs.spread_lengths(16, 32))
+
+
+def case_acl4k_len24(out):
+    big_case(out, "acl4k_len24", kt.IPV4, 4096, rs.spread_lengths(24, 32))
+
+
+def case_acl4k_len32(out):
+    big_case(out, "acl4k_len32", kt.IPV4, 4096, rs.spread_lengths(32, 32))
+
+
+def case_ipv6_2k(out):
+    big_case(out, "ipv6_2k", kt.IPV6, 2048)
+
+
+def latency_case(out, name, ktype, target_length):
+    """One rule per source length, and keys whose only positive is target_length."""
+    rng = random.Random(name)
+    width = kt.WIDTH[ktype]
+    tables = {0: cfg(0, ktype)}
+    while True:
+        key_src = rng.getrandbits(width)
+        rules = []
+        for length in range(1, width + 1):
+            src = rng.getrandbits(width)
+            if length == target_length:
+                src = key_src
+            else:
+                while not (src ^ key_src) & kt.prefix_mask(length, width):
+                    src = rng.getrandbits(width)
+            rules.append(rule(length, 0, ktype, src, length, rng.getrandbits(width),
+                              rng.choice([0, 8, width])))
+        _, model, searcher = preview(tables, rules)
+        keys = []
+        for _ in range(64):
+            src = key_src ^ (rng.getrandbits(width - target_length) if rng.random() < 0.7
+                             else 0)
+            key = rs.make_key(src, rng.getrandbits(width), 1000, 80, 6)
+            trace = positive_lengths(searcher, 0, key)
+            if [length for length, _ in trace["positive"]] == [target_length]:
+                keys.append((0, key))
+        if len(keys) >= 16:
+            break
+    emit(out, name, tables, [rules], keys[:16],
+         stats=[f"all {width} source lengths enabled, only positive at length "
+                f"{target_length}"])
+
+
+def case_latency_ipv4_32(out):
+    latency_case(out, "latency_ipv4_32", kt.IPV4, 2)
+
+
+def case_latency_ipv6_128(out):
+    latency_case(out, "latency_ipv6_128", kt.IPV6, 3)
+
+
+CASES = {
+    "example13": case_example13,
+    "ipv4_random_1k": case_ipv4_random_1k,
+    "ipv6_random": case_ipv6_random,
+    "tables8_mix": case_tables8_mix,
+    "k1_collision": case_k1_collision,
+    "false_positive": case_false_positive,
+    "visited_full": case_visited_full,
+    "commit_in_flight": case_commit_in_flight,
+    "back_to_back_publish": case_back_to_back_publish,
+    "wildcard_key_type": case_wildcard_key_type,
+    "type_mismatch_k1": case_type_mismatch_k1,
+    "moved_to_wildcard": case_moved_to_wildcard,
+    "long_list": case_long_list,
+    "bound_cases": case_bound_cases,
+    "node_parity": case_node_parity,
+    "root_parity": case_root_parity,
+    "full_update": case_full_update,
+    "many_tries": case_many_tries,
+    "acl4k": case_acl4k,
+    "acl4k_len16": case_acl4k_len16,
+    "acl4k_len24": case_acl4k_len24,
+    "acl4k_len32": case_acl4k_len32,
+    "ipv6_2k": case_ipv6_2k,
+    "latency_ipv4_32": case_latency_ipv4_32,
+    "latency_ipv6_128": case_latency_ipv6_128,
+}
+
+
+def main():
+    parser = argparse.ArgumentParser(description=__doc__,
+                                     formatter_class=argparse.RawDescriptionHelpFormatter)
+    parser.add_argument("--out", required=True)
+    parser.add_argument("cases", nargs="*")
+    args = parser.parse_args()
+    names = args.cases or list(CASES)
+    unknown = [name for name in names if name not in CASES]
+    if unknown:
+        print(f"FAIL kac_cases: unknown case {' '.join(unknown)}")
+        return 1
+    os.makedirs(args.out, exist_ok=True)
+    start = time.monotonic()
+    for name in names:
+        began = time.monotonic()
+        try:
+            CASES[name](args.out)
+        except (ks.CaseError, AssertionError, ValueError, MemoryError) as error:
+            print(f"FAIL kac_cases: {name}: {error}", flush=True)
+            return 1
+        print(f"    {time.monotonic() - began:.1f} s", flush=True)
+    print(f"PASS kac_cases: {len(names)} cases in {time.monotonic() - start:.1f} s", flush=True)
+    return 0
+
+
+if __name__ == "__main__":
+    sys.exit(main())
