@@ -1,0 +1,41 @@
+#!/usr/bin/env bash
+# Synthesis figures per unit and slow-corner timing
+set -euo pipefail
+
+work=${1:-build/synth}
+stat=$work/reports/asap7/kac_top/base/synth_stat.txt
+sta=$work/sta.log
+budget=50000
+
+# Count standard cells per unit, leaving the macros out
+echo "Standard cells outside macros, per unit (budget $budget for the block)"
+awk -v budget="$budget" '
+  /^=== design hierarchy ===/ { done = 1 }
+  done { next }
+  /^=== .* ===$/ {
+    name = $2
+    if (name == "kac_top") { unit = "kac_top" }
+    else { path = name; sub(/^[^$]*\$/, "", path); split(path, part, "."); unit = "kac_" substr(part[2], 3) }
+    next
+  }
+  $NF == "cells" { cells[unit] += $1; next }
+  $NF ~ /^fakeram/ { macros[unit] += $1; byname[$NF] += $1 }
+  END {
+    for (unit in cells) {
+      std = cells[unit] - macros[unit]
+      total += std
+      printf "  %-10s %8d cells %4d macros\n", unit, std, macros[unit] | "sort"
+    }
+    close("sort")
+    printf "  %-10s %8d cells, %s the budget of %d\n", "total", total, total < budget ? "within" : "OVER", budget
+    for (macro in byname) printf "  macro %s x %d\n", macro, byname[macro]
+  }' "$stat"
+
+# Report the worst setup paths
+echo
+echo "Setup at the slow corner (WC), synthesized netlist, ideal clocks"
+grep -E "^(wns|tns)" "$sta" | sed 's/^/  /'
+awk '
+  /^Startpoint:/ { start = $2 }
+  /^Endpoint:/ { end = $2 }
+  /slack \((MET|VIOLATED)\)/ { printf "  slack %8s ps  %s -> %s\n", $1, start, end }' "$sta" | head -n 10
