@@ -28,8 +28,9 @@ module kac_axi_bfm
     input  logic [         1:0] rresp_i
 );
 
-  // Stall settings
+  // Stall settings. Address and data share one delay unless split_writes is set.
   int max_delay = 3;
+  bit split_writes = 1'b0;
   int ready_pct = 70;
 
   // Error record
@@ -44,12 +45,13 @@ module kac_axi_bfm
   int version_issued = 0;
   int publish_next = -1;
 
-  // Bound and default-action shadow with the window where either value may apply
-  logic [BoundW-1:0] bound_old[NumTables];
-  logic [BoundW-1:0] bound_new[NumTables];
+  // Bound and default-action shadow: the value written last, and the value it replaced, which
+  // may still apply to keys accepted up to the cycle after the write response
+  logic [BoundW-1:0] bound_cur[NumTables];
+  logic [BoundW-1:0] bound_alt[NumTables];
   longint bound_until[NumTables];
-  logic [ActionW-1:0] action_old[NumTables];
-  logic [ActionW-1:0] action_new[NumTables];
+  logic [ActionW-1:0] action_cur[NumTables];
+  logic [ActionW-1:0] action_alt[NumTables];
   longint action_until[NumTables];
   longint cycle = 0;
   localparam longint Forever = 64'h7FFF_FFFF_FFFF_FFFF;
@@ -98,11 +100,11 @@ module kac_axi_bfm
   // Register state after reset
   function automatic void reset_shadow();
     for (int t = 0; t < NumTables; t++) begin
-      bound_old[t] = '0;
-      bound_new[t] = '0;
+      bound_cur[t] = '0;
+      bound_alt[t] = '0;
       bound_until[t] = 0;
-      action_old[t] = '0;
-      action_new[t] = '0;
+      action_cur[t] = '0;
+      action_alt[t] = '0;
       action_until[t] = 0;
     end
     version_done = 0;
@@ -120,11 +122,13 @@ module kac_axi_bfm
     t = table_of(addr);
     if (t < 0) return;
     if (addr[5:0] == TblBound) begin
-      bound_new[t] = data[BoundW-1:0];
+      bound_alt[t] = bound_cur[t];
+      bound_cur[t] = data[BoundW-1:0];
       bound_until[t] = Forever;
     end
     if (addr[5:0] == TblDefaultAction) begin
-      action_new[t] = data[ActionW-1:0];
+      action_alt[t] = action_cur[t];
+      action_cur[t] = data[ActionW-1:0];
       action_until[t] = Forever;
     end
   endfunction
@@ -133,16 +137,9 @@ module kac_axi_bfm
     int t;
     t = table_of(addr);
     if (t < 0) return;
-    if (addr[5:0] == TblBound) begin
-      if (resp == AxiRespOkay) bound_old[t] = bound_new[t];
-      bound_new[t] = bound_old[t];
-      bound_until[t] = cycle + 1;
-    end
-    if (addr[5:0] == TblDefaultAction) begin
-      if (resp == AxiRespOkay) action_old[t] = action_new[t];
-      action_new[t] = action_old[t];
-      action_until[t] = cycle + 1;
-    end
+    if (resp != AxiRespOkay) return;
+    if (addr[5:0] == TblBound) bound_until[t] = cycle + 1;
+    if (addr[5:0] == TblDefaultAction) action_until[t] = cycle + 1;
   endfunction
 
   function automatic void drop_outputs();
@@ -162,7 +159,7 @@ module kac_axi_bfm
     logic [1:0] resp;
     note_write_start(addr, data);
     aw_wait = $urandom_range(max_delay, 0);
-    w_wait = $urandom_range(max_delay, 0);
+    w_wait = split_writes ? $urandom_range(max_delay, 0) : aw_wait;
     awaddr_q <= addr;
     awprot_q <= 3'($urandom);
     wdata_q <= data;
@@ -326,7 +323,8 @@ module kac_axi_bfm
       rhold_q <= 1'b0;
     end else begin
       if ((awvalid_o && awready_i) != (wvalid_o && wready_i))
-        error("write address and data accepted in different cycles");
+        error($sformatf("write address and data accepted in different cycles: awvalid %0d awready %0d wvalid %0d wready %0d",
+                        awvalid_o, awready_i, wvalid_o, wready_i));
       if (bvalid_i && writes_open + int'(awvalid_o && awready_i) == 0)
         error("write response without a write");
       if (rvalid_i && reads_open == 0) error("read data without a read");

@@ -34,28 +34,35 @@ module kac_key_src
   assign key_o = key_q;
   assign index_o = index_q;
 
+  // Drive at the falling edge, so the block samples a settled bus
+  realtime drive_time = -1.0;
+
   // Offer one key until it is taken
   task automatic send_raw(input logic [TableW-1:0] table_id, input logic [KeyW-1:0] key,
                           input int index);
     if (stall_pct > 0 && $urandom_range(99, 0) < stall_pct) begin
-      repeat ($urandom_range(stall_max, 1)) @(posedge clk_i);
+      repeat ($urandom_range(stall_max, 1)) @(negedge clk_i);
+    end else if ($realtime != drive_time) begin
+      @(negedge clk_i);
     end
-    valid_q <= 1'b1;
-    table_q <= table_id;
-    tag_q <= tag_next;
-    key_q <= key;
-    index_q <= index;
+    valid_q = 1'b1;
+    table_q = table_id;
+    tag_q = tag_next;
+    key_q = key;
+    index_q = index;
     forever begin
       @(posedge clk_i);
       if (!rst_ni) begin
-        valid_q <= 1'b0;
+        valid_q = 1'b0;
         aborted++;
         return;
       end
       if (ready_i) break;
     end
     tag_next++;
-    valid_q <= 1'b0;
+    @(negedge clk_i);
+    valid_q = 1'b0;
+    drive_time = $realtime;
   endtask
 
   task automatic send(input int index);

@@ -68,6 +68,8 @@ package kac_ref_pkg;
   ref_step_t   steps      [$];
   bit          filter_set   [bit [138:0]];
   ref_result_t expected     [$];
+  logic [1:0]  fault_error  [int];
+  ref_result_t fault_result [int];
   int          num_versions;
 
   // Split a line into whether it carries data
@@ -185,9 +187,11 @@ package kac_ref_pkg;
   // Load prog.txt
   function automatic void load_program(string path);
     int fd;
+    int publishes;
     string line, op;
     ref_step_t step;
     logic [31:0] addr, data;
+    publishes = 0;
     fd = $fopen(path, "r");
     if (fd == 0) $fatal(1, "FAIL case: cannot open %s", path);
     while ($fgets(line, fd) > 0) begin
@@ -206,12 +210,32 @@ package kac_ref_pkg;
         "RX": step.kind = StepReadErr;
         "DRAIN": step.kind = StepDrain;
         "PUBLISH": begin
+          // Number versions by their order, because the count is written in decimal by some
+          // generators and in hexadecimal by others
           step.kind = StepPublish;
-          step.version = int'(addr);
+          publishes++;
+          step.version = publishes;
         end
         default: $fatal(1, "FAIL case: bad step in %s: %s", path, line);
       endcase
       steps.push_back(step);
+    end
+    $fclose(fd);
+  endfunction
+
+  // Load expect.txt, the outcome of keys that reach a faulty word
+  function automatic void load_faults(string path);
+    int fd;
+    string line;
+    logic [31:0] index, hit, rule, action, error;
+    fd = $fopen(path, "r");
+    if (fd == 0) $fatal(1, "FAIL case: cannot open %s", path);
+    while ($fgets(line, fd) > 0) begin
+      if (!data_line(line)) continue;
+      if ($sscanf(line, "%h %h %h %h %h", index, hit, rule, action, error) != 5)
+        $fatal(1, "FAIL case: bad line in %s: %s", path, line);
+      fault_result[int'(index)] = '{hit: hit[0], rule: rule[11:0], action: action[15:0]};
+      fault_error[int'(index)] = error[1:0];
     end
     $fclose(fd);
   endfunction
@@ -275,6 +299,11 @@ package kac_ref_pkg;
     load_keys({dir, "/keys.txt"});
     if (file_exists({dir, "/filter.txt"})) load_filter({dir, "/filter.txt"});
     load_program({dir, "/prog.txt"});
+    if (file_exists({dir, "/expect.txt"})) load_faults({dir, "/expect.txt"});
+    foreach (steps[idx]) begin
+      if (steps[idx].kind == StepPublish && steps[idx].version >= num_versions)
+        $fatal(1, "FAIL case: publish %0d with %0d rule lists", steps[idx].version, num_versions);
+    end
     expected.delete();
     foreach (keys[idx]) begin
       for (int version = 0; version < num_versions; version++) begin

@@ -11,7 +11,7 @@ module kac_tb;
   localparam int unsigned ParamsValue = (NumSlots << 24) | (NumCtx << 16) | NodeWords;
 
   logic clk = 1'b0;
-  logic rst_n = 1'b0;
+  logic rst_n = 1'b1;
   longint cycle = 0;
 
   always #5 clk = ~clk;
@@ -143,7 +143,6 @@ module kac_tb;
   string perf_mode = "";
   string figure_name = "";
   real figure_target = 0.0;
-  bit parity_case = 1'b0;
   bit example_case = 1'b0;
   int key_stall_pct = 10;
   int sink_ready_pct = 60;
@@ -190,6 +189,7 @@ module kac_tb;
   int bound_overrun_seen = 0;
   int bound_clean_seen = 0;
   int bound_mixed_seen = 0;
+  int publish_spans = 0;
   longint first_accept = -1;
   longint last_result = -1;
   int latency[];
@@ -232,6 +232,17 @@ module kac_tb;
     bounds[0] = entry.bound_a;
     bounds[1] = entry.bound_b;
     reads = int'(keys[entry.index].reads);
+
+    // Keys that reach a faulty word have one outcome
+    if (fault_result.exists(entry.index) && entry.version_lo == 0) begin
+      ref_result = fault_result[entry.index];
+      want = $sformatf("hit %0d rule %0d action %04h error %0d from the fault list",
+                       ref_result.hit, ref_result.rule, ref_result.action,
+                       fault_error[entry.index]);
+      return hit == ref_result.hit && rule == ref_result.rule && action == ref_result.action
+          && error == fault_error[entry.index];
+    end
+
     for (int version = entry.version_lo; version <= version_hi; version++) begin
       ref_result = expected_result(entry.index, version);
       reads_known = version == 0 && reads != ReadsUnknown;
@@ -251,7 +262,6 @@ module kac_tb;
         end
       end
     end
-    if (parity_case && !hit && rule == 0 && error == 2'b10 && action_ok(entry, action)) ok = 1'b1;
     return ok;
   endfunction
 
@@ -299,6 +309,7 @@ module kac_tb;
                      "%s accepted at cycle %0d: got hit %0d rule %0d action %04h error %0d, expected %s",
                      key_text(entry.index), entry.cycle, res_hit, res_rule, res_action, res_error,
                      want));
+          if (u_axi.version_issued > entry.version_lo) publish_spans++;
           if (entry.bound_a != entry.bound_b) bound_mixed_seen++;
           else if (res_error[ErrOverrunBit]) bound_overrun_seen++;
           else bound_clean_seen++;
@@ -313,10 +324,10 @@ module kac_tb;
         entry.table_id = key_table;
         entry.cycle = cycle;
         entry.version_lo = u_axi.version_done;
-        entry.bound_a = u_axi.bound_old[t];
-        entry.bound_b = cycle <= u_axi.bound_until[t] ? u_axi.bound_new[t] : u_axi.bound_old[t];
-        entry.action_a = u_axi.action_old[t];
-        entry.action_b = cycle <= u_axi.action_until[t] ? u_axi.action_new[t] : u_axi.action_old[t];
+        entry.bound_a = u_axi.bound_cur[t];
+        entry.bound_b = cycle <= u_axi.bound_until[t] ? u_axi.bound_alt[t] : u_axi.bound_cur[t];
+        entry.action_a = u_axi.action_cur[t];
+        entry.action_b = cycle <= u_axi.action_until[t] ? u_axi.action_alt[t] : u_axi.action_cur[t];
         entry.loaded = tables_loaded;
         pending_q.push_back(entry);
         accepted++;
@@ -482,6 +493,10 @@ module kac_tb;
     end
     run_traffic(updates);
     wait_results();
+    if (updates) begin
+      $display("[%0d] %0d lookups in flight across a publish", cycle, publish_spans);
+      if (publish_spans == 0) fail("no lookup was in flight across a publish");
+    end
     if (perf_mode == "throughput") begin
       real per_lookup;
       per_lookup = real'(last_result - first_accept) / real'(results);
@@ -541,7 +556,8 @@ module kac_tb;
   // Test selection
 
   initial begin
-    int seed;
+    // Assert reset with an edge, since the design resets asynchronously
+    #1 rst_n = 1'b0;
     void'($value$plusargs("test=%s", test_name));
     void'($value$plusargs("case=%s", case_dir));
     void'($value$plusargs("max_cycles=%d", max_cycles));
@@ -550,7 +566,6 @@ module kac_tb;
     void'($value$plusargs("target=%f", figure_target));
     void'($value$plusargs("key_stall=%d", key_stall_pct));
     void'($value$plusargs("sink_ready=%d", sink_ready_pct));
-    parity_case = $test$plusargs("parity");
     if ($test$plusargs("axi_fast")) begin
       u_axi.max_delay = 0;
       u_axi.ready_pct = 100;
@@ -563,7 +578,7 @@ module kac_tb;
 
     if (case_dir != "") begin
       load_case(case_dir);
-      $display("case: %0d rules in %0d versions, %0d keys, %0d steps steps, %0d filter prefixes",
+      $display("case: %0d rules in %0d versions, %0d keys, %0d program steps, %0d filter prefixes",
                rules.size(), num_versions, keys.size(), steps.size(), filter_set.num());
     end
     latency = new[keys.size()];
@@ -578,6 +593,7 @@ module kac_tb;
       "reset_mid_traffic": test_reset_mid_traffic();
       "backpressure_full": test_backpressure_full();
       "bound_change": test_bound_change();
+      "axi_split_write": test_axi_split_write();
       default: begin
         if (case_dir == "") fail("no +case given");
         test_case();

@@ -165,12 +165,28 @@
     end
   endtask
 
+  // Write address and data offered in different cycles
+  task automatic test_axi_split_write();
+    logic [AxiDataW-1:0] stage[StageWords];
+    u_axi.split_writes = 1'b1;
+    u_axi.max_delay = 6;
+    for (int round = 0; round < 50; round++) begin
+      for (int word = 0; word < StageWords; word++) begin
+        stage[word] = $urandom;
+        u_axi.write(RegStage0 + AxiAddrW'(4 * word), stage[word], AxiRespOkay);
+      end
+      for (int word = 0; word < StageWords; word++)
+        expect_reg(RegStage0 + AxiAddrW'(4 * word), stage[word]);
+    end
+    expect_epoch(0);
+    for (int count = 0; count < 4; count++) u_keys.send_raw(TableW'(count), '0, -1);
+  endtask
+
   // Reset with keys, results and host accesses in flight
   task automatic test_reset_mid_traffic();
     bit resetting;
     int abort_mark;
     logic [KeyW-1:0] raw_key;
-    realtime release_time;
     resetting = 1'b0;
     load_tables();
     abort_mark = u_axi.aborted;
@@ -209,7 +225,7 @@
     raw_key = KeyW'({$urandom, $urandom, $urandom, $urandom, $urandom, $urandom, $urandom, $urandom,
                $urandom, $urandom});
     rst_n = 1'b1;
-    release_time = $realtime;
+    u_keys.drive_time = $realtime;
     fork
       u_keys.send_raw(0, raw_key, -1);
       u_axi.write(RegStage0, 32'hA5A5_0001, AxiRespOkay);

@@ -4,10 +4,10 @@ TOP_TESTS := example13 ipv4_random_1k ipv6_random tables8_mix k1_collision false
   visited_full commit_in_flight back_to_back_publish wildcard_key_type type_mismatch_k1 \
   moved_to_wildcard long_list bound_cases node_parity root_parity full_update many_tries \
   acl4k acl4k_len16 acl4k_len24 acl4k_len32 ipv6_2k latency_ipv4_32 latency_ipv6_128 \
-  regs reset_mid_traffic backpressure_full bound_change
+  regs axi_split_write reset_mid_traffic backpressure_full bound_change
 
 # Cases named after their test
-$(foreach test,$(filter-out regs reset_mid_traffic backpressure_full bound_change,$(TOP_TESTS)), \
+$(foreach test,$(filter-out regs axi_split_write reset_mid_traffic backpressure_full bound_change,$(TOP_TESTS)), \
   $(eval CASE_$(test) := $(test)))
 
 # Tests on another test's case
@@ -17,8 +17,6 @@ CASE_backpressure_full := ipv4_random_1k
 CASE_bound_change := bound_cases
 
 ARGS_example13 := +example
-ARGS_node_parity := +parity
-ARGS_root_parity := +parity
 ARGS_long_list := +axi_fast
 
 # Performance figures with their targets
