@@ -26,6 +26,13 @@ module kac_walk
 
   `include "kac_assert.svh"
 
+  // Reference state for the checks exists in simulation and in formal runs
+`ifndef SYNTHESIS
+  `define KAC_WALK_CHECKS
+`elsif FORMAL
+  `define KAC_WALK_CHECKS
+`endif
+
   localparam int unsigned NumLanes = 2;
   localparam int unsigned NumPorts = NumLanes + 1;
   localparam int unsigned IdlePort = NumLanes;
@@ -60,6 +67,11 @@ module kac_walk
     kac_len_t depth;
     logic     head;
   } ctx_walk_t;
+
+  // True when no more than one bit is set
+  function automatic logic at_most_one(logic [NumCtx-1:0] vector);
+    return (vector & (vector - NumCtx'(1))) == '0;
+  endfunction
 
   // One-hot to context number
   function automatic kac_ctx_t encode(logic [NumCtx-1:0] onehot);
@@ -589,7 +601,7 @@ module kac_walk
   `KAC_ASSERT(lane_ipv6_a, lane_req_o[1].valid |-> (lane_req_o[1].key_type == KeyIpv4))
   `KAC_ASSERT(done_stopped_a, done_o.valid |-> !(done_o.overrun && done_o.parity_error))
 
-`ifndef SYNTHESIS
+`ifdef KAC_WALK_CHECKS
   // Reference state kept apart from the walk state
   logic [NumCtx-1:0] live_q;
   logic [NumCtx-1:0] front_q;
@@ -653,9 +665,9 @@ module kac_walk
        !lane_ctx_hit[done_o.ctx]);
   assign trie_ok = !trie_valid_i ||
       (live_q[trie_i.ctx] && !front_q[trie_i.ctx] && !(alloc_i.valid && (alloc_i.ctx == trie_i.ctx)));
-  assign banks_ok = $onehot0(
+  assign banks_ok = at_most_one(
       grant[0]
-  ) && $onehot0(
+  ) && at_most_one(
       grant[1]
   ) && !(bank_busy[0] && |grant[0]) && !(bank_busy[1] && |grant[1]);
 
@@ -683,5 +695,7 @@ module kac_walk
   end
 `endif
 `endif
+
+  `undef KAC_WALK_CHECKS
 
 endmodule

@@ -24,6 +24,13 @@ module kac_walk_pool
 
   `include "kac_assert.svh"
 
+  // Reference state for the checks exists in simulation and in formal runs
+`ifndef SYNTHESIS
+  `define KAC_WALK_CHECKS
+`elsif FORMAL
+  `define KAC_WALK_CHECKS
+`endif
+
   typedef logic [IdxW-1:0] idx_t;
 
   typedef struct packed {
@@ -205,7 +212,7 @@ module kac_walk_pool
   `KAC_ASSERT(push_flush_a, push_i |-> !flush_i[push_ctx_i])
   `KAC_ASSERT(pop_ports_a, pops_ok)
 
-`ifndef SYNTHESIS
+`ifdef KAC_WALK_CHECKS
   // Track each list's length independently of the links
   localparam int unsigned ListLenW = IdxW + 1;
 
@@ -281,5 +288,7 @@ module kac_walk_pool
   end
 `endif
 `endif
+
+  `undef KAC_WALK_CHECKS
 
 endmodule

@@ -48,6 +48,11 @@ module kac_walk_sched
     end
   end
 
+  // True when no more than one bit is set
+  function automatic logic at_most_one(logic [NumCtx-1:0] vector);
+    return (vector & (vector - NumCtx'(1))) == '0;
+  endfunction
+
   // Pick the oldest member of a set
   function automatic logic [NumCtx-1:0] oldest(logic [NumCtx-1:0] set,
                                                logic [NumCtx-1:0][NumCtx-1:0] age);
@@ -85,7 +90,7 @@ module kac_walk_sched
   assign finish_sel_o = oldest(finish_req_i, older);
 
   // Grants
-  `KAC_ASSERT(grant_onehot0_a, $onehot0(grant_o[0]) && $onehot0(grant_o[1]))
+  `KAC_ASSERT(grant_onehot0_a, at_most_one(grant_o[0]) && at_most_one(grant_o[1]))
   `KAC_ASSERT(grant_ready_a, ((grant_o[0] | grant_o[1]) & ~ready_i) == '0)
   `KAC_ASSERT(grant_busy_a, !(bank_busy_i[0] && |grant_o[0]) && !(bank_busy_i[1] && |grant_o[1]))
   `KAC_ASSERT(grant_bank_a,
@@ -94,20 +99,20 @@ module kac_walk_sched
   `KAC_ASSERT(grant_ipv6_pair_a, grant_ipv6_o |-> (grant_o[0] == grant_o[1]))
   `KAC_ASSERT(grant_oldest_a,
               (bank_busy_i == 2'b00) |-> ((oldest_ready & ~(grant_o[0] | grant_o[1])) == '0))
-  `KAC_ASSERT(select_a, $onehot0(start_sel_o) && $onehot0(finish_sel_o)
-              && ((start_sel_o & ~start_req_i) == '0) && ((finish_sel_o & ~finish_req_i) == '0))
+  `KAC_ASSERT(select_a, at_most_one(start_sel_o) && at_most_one(finish_sel_o
+              ) && ((start_sel_o & ~start_req_i) == '0) && ((finish_sel_o & ~finish_req_i) == '0))
   `KAC_ASSERT(select_progress_a, (|start_req_i == |start_sel_o) && (|finish_req_i == |finish_sel_o))
 
 `ifdef FORMAL
   always_comb begin
     if (rst_ni) begin
-      assert ($onehot0(grant_o[0]) && $onehot0(grant_o[1]));
+      assert (at_most_one(grant_o[0]) && at_most_one(grant_o[1]));
       assert (((grant_o[0] | grant_o[1]) & ~ready_i) == '0);
       assert (!(bank_busy_i[0] && |grant_o[0]) && !(bank_busy_i[1] && |grant_o[1]));
       assert (((grant_o[0] & bank_i & ~ipv6_i) | (grant_o[1] & ~bank_i & ~ipv6_i)) == '0);
       assert (!grant_ipv6_o || (grant_o[0] == grant_o[1]));
       assert ((bank_busy_i != 2'b00) || ((oldest_ready & ~(grant_o[0] | grant_o[1])) == '0));
-      assert ($onehot0(start_sel_o) && $onehot0(finish_sel_o));
+      assert (at_most_one(start_sel_o) && at_most_one(finish_sel_o));
       assert ((|start_req_i == |start_sel_o) && (|finish_req_i == |finish_sel_o));
     end
   end
