@@ -204,7 +204,7 @@ The result of a lookup is the matching rule of the table with the lowest ID. Its
    * - Commit to an index outside the target RAM
      - SLVERR, nothing written, commit epoch unchanged
 
-A lookup stops at its first error, so at most one error bit is set. Root entries are read ahead of the node walk, so when a lookup meets both a root-entry parity error and a bound overrun in an earlier trie, either flag may be the one returned, and the order is free. The Bloom filter words carry no parity. A flipped filter bit can make the filter miss a source prefix that uses it, and the lookup then misses the rules of that prefix without an error flag.
+A lookup stops at its first error, so at most one error bit is set. The first error is taken in the search order below, so a bound overrun or node parity error in a trie of a longer source length wins over a root-entry parity error found for a shorter one. The Bloom filter words carry no parity. A flipped filter bit can make the filter miss a source prefix that uses it, and the lookup then misses the rules of that prefix without an error flag.
 
 Tables in memory
 ----------------
@@ -313,7 +313,7 @@ An IPv4 node is one word in either bank. An IPv6 node is the two words at the sa
    * - 78:0
      - Destination prefix bits 127:49
 
-Prefix bits below the prefix length are ignored by the match. The table builder clears them.
+Prefix bits below the prefix length are ignored by the match. The table builder clears them. Every pointer that is not null must name a word below ``NodeWords``, and a lookup that follows any other pointer returns an undefined result.
 
 Tries
 ~~~~~
