@@ -26,7 +26,7 @@ for file in $files; do
       if (text ~ /^\/\// || text ~ /^`/ || text ~ /(localparam|parameter|input|output|for \(|assert|assume|cover|\$error|\$display|\$fatal|typedef|rst_ni|begin :)/) next
       sub(/[ \t]*\/\/.*$/, "", text)
       control = (text ~ /^(if|else if|end else if) \(/) ||
-                (text ~ /^[a-z_\[\]0-9.]*(valid|ready|state|busy|done|free|full|empty|stop|last|grant|req|fire|pop|push|head|tail|count|alloc)[a-z_\[\]0-9.]* *(<=|=) /)
+                (text ~ /^(assign )?[a-z_\[\]0-9.]*(valid|ready|state|busy|done|free|full|empty|stop|last|grant|req|fire|pop|push|head|tail|count|alloc)[a-z_\[\]0-9.]* *(<=|=) /)
       if (!control && !(text ~ /^(assign )?[a-z_][a-z_0-9.\[\]:+ ]* (<=|=) /)) next
       if (!control && !in_always && text !~ /^assign /) next
 
@@ -76,15 +76,18 @@ done > "$work/drawn"
 
 # Name the test that should catch each fault
 test_for() {
-  local file=$1 unit_tb
+  local file=$1 unit_tb listed=""
   for unit_tb in dv/unit/*/tb.f; do
-    [ -f "$unit_tb" ] || continue
-    if grep -qx "$file" "$unit_tb"; then
-      case $(basename "$file" .sv) in "$(basename "$(dirname "$unit_tb")")"*)
-        echo "tb_$(basename "$(dirname "$unit_tb")")"; return ;;
-      esac
-    fi
+    [ -f "$unit_tb" ] && grep -qx "$file" "$unit_tb" || continue
+    case $(basename "$file" .sv) in "$(basename "$(dirname "$unit_tb")")"*)
+      echo "tb_$(basename "$(dirname "$unit_tb")")"; return ;;
+    esac
+    [ -n "$listed" ] || listed=tb_$(basename "$(dirname "$unit_tb")")
   done
+  if [ -n "$listed" ]; then
+    echo "$listed"
+    return
+  fi
   case $file in
     rtl/kac_reg*) echo regs ;;
     *) echo ipv4_random_1k ;;
