@@ -63,29 +63,29 @@ module kac_axi_bfm
   logic [3:0] wstrb_q;
 
   assign awvalid_o = awvalid_q;
-  assign awaddr_o = awaddr_q;
-  assign awprot_o = awprot_q;
-  assign wvalid_o = wvalid_q;
-  assign wdata_o = wdata_q;
-  assign wstrb_o = wstrb_q;
-  assign bready_o = bready_q;
+  assign awaddr_o  = awaddr_q;
+  assign awprot_o  = awprot_q;
+  assign wvalid_o  = wvalid_q;
+  assign wdata_o   = wdata_q;
+  assign wstrb_o   = wstrb_q;
+  assign bready_o  = bready_q;
   assign arvalid_o = arvalid_q;
-  assign araddr_o = araddr_q;
-  assign arprot_o = arprot_q;
-  assign rready_o = rready_q;
+  assign araddr_o  = araddr_q;
+  assign arprot_o  = arprot_q;
+  assign rready_o  = rready_q;
 
   initial begin
     awvalid_q = 1'b0;
-    wvalid_q = 1'b0;
-    bready_q = 1'b0;
+    wvalid_q  = 1'b0;
+    bready_q  = 1'b0;
     arvalid_q = 1'b0;
-    rready_q = 1'b0;
-    awaddr_q = '0;
-    araddr_q = '0;
-    wdata_q = '0;
-    awprot_q = '0;
-    arprot_q = '0;
-    wstrb_q = '0;
+    rready_q  = 1'b0;
+    awaddr_q  = '0;
+    araddr_q  = '0;
+    wdata_q   = '0;
+    awprot_q  = '0;
+    arprot_q  = '0;
+    wstrb_q   = '0;
     reset_shadow();
   end
 
@@ -107,9 +107,9 @@ module kac_axi_bfm
       action_alt[t] = '0;
       action_until[t] = 0;
     end
-    version_done = 0;
+    version_done   = 0;
     version_issued = 0;
-    publish_next = -1;
+    publish_next   = -1;
   endfunction
 
   function automatic int table_of(logic [AxiAddrW-1:0] addr);
@@ -122,13 +122,13 @@ module kac_axi_bfm
     t = table_of(addr);
     if (t < 0) return;
     if (addr[5:0] == TblBound) begin
-      bound_alt[t] = bound_cur[t];
-      bound_cur[t] = data[BoundW-1:0];
+      bound_alt[t]   = bound_cur[t];
+      bound_cur[t]   = data[BoundW-1:0];
       bound_until[t] = Forever;
     end
     if (addr[5:0] == TblDefaultAction) begin
-      action_alt[t] = action_cur[t];
-      action_cur[t] = data[ActionW-1:0];
+      action_alt[t]   = action_cur[t];
+      action_cur[t]   = data[ActionW-1:0];
       action_until[t] = Forever;
     end
   endfunction
@@ -144,10 +144,10 @@ module kac_axi_bfm
 
   function automatic void drop_outputs();
     awvalid_q <= 1'b0;
-    wvalid_q <= 1'b0;
-    bready_q <= 1'b0;
+    wvalid_q  <= 1'b0;
+    bready_q  <= 1'b0;
     arvalid_q <= 1'b0;
-    rready_q <= 1'b0;
+    rready_q  <= 1'b0;
     aborted++;
   endfunction
 
@@ -159,19 +159,19 @@ module kac_axi_bfm
     logic [1:0] resp;
     note_write_start(addr, data);
     aw_wait = $urandom_range(max_delay, 0);
-    w_wait = split_writes ? $urandom_range(max_delay, 0) : aw_wait;
+    w_wait  = split_writes ? $urandom_range(max_delay, 0) : aw_wait;
     awaddr_q <= addr;
     awprot_q <= 3'($urandom);
-    wdata_q <= data;
-    wstrb_q <= 4'($urandom);
+    wdata_q  <= data;
+    wstrb_q  <= 4'($urandom);
     aw_done = 0;
-    w_done = 0;
-    cycles = 0;
+    w_done  = 0;
+    cycles  = 0;
 
     // Address and data
     while (!(aw_done && w_done)) begin
       awvalid_q <= !aw_done && cycles >= aw_wait;
-      wvalid_q <= !w_done && cycles >= w_wait;
+      wvalid_q  <= !w_done && cycles >= w_wait;
       @(posedge clk_i);
       if (!rst_ni) begin
         drop_outputs();
@@ -182,7 +182,7 @@ module kac_axi_bfm
       cycles++;
     end
     awvalid_q <= 1'b0;
-    wvalid_q <= 1'b0;
+    wvalid_q  <= 1'b0;
 
     // Response
     forever begin
@@ -200,8 +200,8 @@ module kac_axi_bfm
     bready_q <= 1'b0;
     note_write_end(addr, resp);
     if (resp !== exp_resp)
-      error($sformatf("write 0x%03h <- 0x%08h: response %0d, expected %0d", addr, data, resp,
-                      exp_resp));
+      error($sformatf(
+            "write 0x%03h <- 0x%08h: response %0d, expected %0d", addr, data, resp, exp_resp));
   endtask
 
   // Read with random valid delay and data stalls
@@ -212,8 +212,8 @@ module kac_axi_bfm
     araddr_q <= addr;
     arprot_q <= 3'($urandom);
     cycles = 0;
-    data = 'x;
-    resp = 'x;
+    data   = 'x;
+    resp   = 'x;
     forever begin
       arvalid_q <= cycles >= ar_wait;
       @(posedge clk_i);
@@ -250,8 +250,14 @@ module kac_axi_bfm
     read(addr, data, resp);
     if (aborted != abort_mark) return;
     if (resp !== exp_resp || data !== exp_data)
-      error($sformatf("read 0x%03h: data 0x%08h response %0d, expected 0x%08h response %0d", addr,
-                      data, resp, exp_data, exp_resp));
+      error($sformatf(
+            "read 0x%03h: data 0x%08h response %0d, expected 0x%08h response %0d",
+            addr,
+            data,
+            resp,
+            exp_data,
+            exp_resp
+            ));
   endtask
 
   // Epoch a has reached epoch b
@@ -323,8 +329,13 @@ module kac_axi_bfm
       rhold_q <= 1'b0;
     end else begin
       if ((awvalid_o && awready_i) != (wvalid_o && wready_i))
-        error($sformatf("write address and data accepted in different cycles: awvalid %0d awready %0d wvalid %0d wready %0d",
-                        awvalid_o, awready_i, wvalid_o, wready_i));
+        error($sformatf(
+              "write address and data accepted in different cycles: awvalid %0d awready %0d wvalid %0d wready %0d",
+              awvalid_o,
+              awready_i,
+              wvalid_o,
+              wready_i
+              ));
       if (bvalid_i && writes_open + int'(awvalid_o && awready_i) == 0)
         error("write response without a write");
       if (rvalid_i && reads_open == 0) error("read data without a read");

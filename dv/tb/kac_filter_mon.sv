@@ -7,8 +7,8 @@ module kac_filter_mon
     input logic                           clk_i,
     input logic                           rst_ni,
     input logic                           key_fire_i,
-    input logic           [ TableW-1:0]   key_table_i,
-    input logic           [   KeyW-1:0]   key_i,
+    input logic           [   TableW-1:0] key_table_i,
+    input logic           [     KeyW-1:0] key_i,
     input kac_alloc_t                     alloc_i,
     input logic                           grp_valid_i,
     input logic                           grp_ready_i,
@@ -55,8 +55,14 @@ module kac_filter_mon
   endfunction
 
   function automatic string describe(probe_rec_t rec);
-    return $sformatf("ctx %0d table %0d len %0d k1 %03h k2 %03h", rec.ctx, ctx_table[rec.ctx],
-                     rec.len, rec.k1, rec.k2);
+    return $sformatf(
+        "ctx %0d table %0d len %0d k1 %03h k2 %03h",
+        rec.ctx,
+        ctx_table[rec.ctx],
+        rec.len,
+        rec.k1,
+        rec.k2
+    );
   endfunction
 
   // Retire one token against the issued probes, oldest first
@@ -81,15 +87,16 @@ module kac_filter_mon
       end
     end
     if (!found) begin
-      error($sformatf("token ctx %0d len %0d k1 %03h matches no issued probe", token.ctx,
-                      token.len, token.k1));
+      error($sformatf(
+            "token ctx %0d len %0d k1 %03h matches no issued probe", token.ctx, token.len, token.k1
+            ));
       return;
     end
     if (rec.entered && check_positive && !token.positive)
       error({"entered prefix probed negative: ", describe(rec)});
     if (rec.last != token.last)
-      error($sformatf("token last flag %0d, expected %0d: %s", token.last, rec.last,
-                      describe(rec)));
+      error($sformatf("token last flag %0d, expected %0d: %s", token.last, rec.last, describe(rec)
+            ));
     if (rec.empty && token.positive) error({"empty probe passed as positive: ", describe(rec)});
   endfunction
 
@@ -104,8 +111,8 @@ module kac_filter_mon
     any = 1'b0;
     if (!ctx_live[ctx]) error($sformatf("probe group for unallocated ctx %0d", ctx));
     if (grp.key_type != kac_key_type_e'(ctx_ipv6[ctx]))
-      error($sformatf("probe group key type %0d, ctx %0d has %0d", grp.key_type, ctx,
-                      ctx_ipv6[ctx]));
+      error($sformatf("probe group key type %0d, ctx %0d has %0d", grp.key_type, ctx, ctx_ipv6[ctx]
+            ));
     width = ctx_ipv6[ctx] ? int'(MaxLen) : int'(Ip4MaxLen);
     for (int lane = 0; lane < NumProbes; lane++) begin
       if (!grp.probe[lane].valid) continue;
@@ -117,14 +124,16 @@ module kac_filter_mon
       rec.last = 1'b0;
       rec.entered = 1'b0;
       if (rec.len < 1 || rec.len > width) error({"probe length out of range: ", describe(rec)});
-      if (rec.len >= ctx_last_len[ctx]) error({"probe lengths not strictly falling: ", describe(rec)});
+      if (rec.len >= ctx_last_len[ctx])
+        error({"probe lengths not strictly falling: ", describe(rec)});
       ctx_last_len[ctx] = rec.len;
       crc = kac_crc_pkg::prefix_hash(ctx_table[ctx], ctx_ipv6[ctx], ctx_src[ctx], rec.len);
       if (rec.k1 != crc[11:0] || rec.k2 != crc[31:20])
-        error($sformatf("probe hash wrong, expected k1 %03h k2 %03h: %s", crc[11:0], crc[31:20],
-                        describe(rec)));
-      rec.entered = filter_set.exists(filter_key(ctx_table[ctx], ctx_ipv6[ctx], ctx_src[ctx],
-                                                 rec.len));
+        error($sformatf(
+              "probe hash wrong, expected k1 %03h k2 %03h: %s", crc[11:0], crc[31:20], describe(rec)
+              ));
+      rec.entered =
+          filter_set.exists(filter_key(ctx_table[ctx], ctx_ipv6[ctx], ctx_src[ctx], rec.len));
       probes++;
       if (rec.entered) entered_probes++;
       issued.push_back(rec);
@@ -163,8 +172,8 @@ module kac_filter_mon
 
       // Allocation goes with the key handshake
       if (alloc_i.valid != key_fire_i)
-        error($sformatf("alloc strobe %0d in a cycle with key handshake %0d", alloc_i.valid,
-                        key_fire_i));
+        error($sformatf(
+              "alloc strobe %0d in a cycle with key handshake %0d", alloc_i.valid, key_fire_i));
       if (alloc_i.valid) begin
         ctx_table[alloc_i.ctx] = key_table_i;
         ctx_ipv6[alloc_i.ctx] = alloc_i.key_type == KeyIpv6;

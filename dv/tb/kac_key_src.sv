@@ -30,8 +30,8 @@ module kac_key_src
 
   assign valid_o = valid_q;
   assign table_o = table_q;
-  assign tag_o = tag_q;
-  assign key_o = key_q;
+  assign tag_o   = tag_q;
+  assign key_o   = key_q;
   assign index_o = index_q;
 
   // Drive at the falling edge, so the block samples a settled bus
@@ -47,8 +47,8 @@ module kac_key_src
     end
     valid_q = 1'b1;
     table_q = table_id;
-    tag_q = tag_next;
-    key_q = key;
+    tag_q   = tag_next;
+    key_q   = key;
     index_q = index;
     forever begin
       @(posedge clk_i);

@@ -60,17 +60,17 @@ package kac_ref_pkg;
   } ref_step_t;
 
   // Case contents
-  ref_table_t  tables       [NumTables];
-  ref_rule_t   rules        [$];
-  int          version_first[$];
-  int          version_count[$];
-  ref_key_t    keys         [$];
-  ref_step_t   steps      [$];
-  bit          filter_set   [bit [138:0]];
-  ref_result_t expected     [$];
-  logic [1:0]  fault_error  [int];
-  ref_result_t fault_result [int];
-  int          num_versions;
+  ref_table_t tables[NumTables];
+  ref_rule_t rules[$];
+  int version_first[$];
+  int version_count[$];
+  ref_key_t keys[$];
+  ref_step_t steps[$];
+  bit filter_set[bit [138:0]];
+  ref_result_t expected[$];
+  logic [1:0] fault_error[int];
+  ref_result_t fault_result[int];
+  int num_versions;
 
   // Split a line into whether it carries data
   function automatic bit data_line(string line);
@@ -97,7 +97,9 @@ package kac_ref_pkg;
     foreach (tables[t]) tables[t] = '0;
     fd = $fopen(path, "r");
     if (fd == 0) $fatal(1, "FAIL case: cannot open %s", path);
-    while ($fgets(line, fd) > 0) begin
+    while ($fgets(
+        line, fd
+    ) > 0) begin
       if (!data_line(line)) continue;
       if ($sscanf(line, "%h %h %h %h", table_id, key_type, default_action, bound) != 4)
         $fatal(1, "FAIL case: bad line in %s: %s", path, line);
@@ -120,11 +122,28 @@ package kac_ref_pkg;
     version_first.push_back(rules.size());
     fd = $fopen(path, "r");
     if (fd == 0) $fatal(1, "FAIL case: cannot open %s", path);
-    while ($fgets(line, fd) > 0) begin
+    while ($fgets(
+        line, fd
+    ) > 0) begin
       if (!data_line(line)) continue;
-      if ($sscanf(line, "%h %h %h %h %h %h %h %h %h %h %h %h %h %h", id, table_id, key_type,
-                  src, src_len, dst, dst_len, sport_lo, sport_hi, dport_lo, dport_hi, proto,
-                  proto_any, action) != 14)
+      if ($sscanf(
+              line,
+              "%h %h %h %h %h %h %h %h %h %h %h %h %h %h",
+              id,
+              table_id,
+              key_type,
+              src,
+              src_len,
+              dst,
+              dst_len,
+              sport_lo,
+              sport_hi,
+              dport_lo,
+              dport_hi,
+              proto,
+              proto_any,
+              action
+          ) != 14)
         $fatal(1, "FAIL case: bad line in %s: %s", path, line);
       rule.id = id[11:0];
       rule.table_id = table_id[2:0];
@@ -155,7 +174,9 @@ package kac_ref_pkg;
     logic [295:0] key;
     fd = $fopen(path, "r");
     if (fd == 0) $fatal(1, "FAIL case: cannot open %s", path);
-    while ($fgets(line, fd) > 0) begin
+    while ($fgets(
+        line, fd
+    ) > 0) begin
       if (!data_line(line)) continue;
       if ($sscanf(line, "%h %h %h", table_id, key, reads) != 3)
         $fatal(1, "FAIL case: bad line in %s: %s", path, line);
@@ -175,7 +196,9 @@ package kac_ref_pkg;
     logic [127:0] prefix;
     fd = $fopen(path, "r");
     if (fd == 0) $fatal(1, "FAIL case: cannot open %s", path);
-    while ($fgets(line, fd) > 0) begin
+    while ($fgets(
+        line, fd
+    ) > 0) begin
       if (!data_line(line)) continue;
       if ($sscanf(line, "%h %h %h %h", table_id, key_type, len, prefix) != 4)
         $fatal(1, "FAIL case: bad line in %s: %s", path, line);
@@ -194,11 +217,13 @@ package kac_ref_pkg;
     publishes = 0;
     fd = $fopen(path, "r");
     if (fd == 0) $fatal(1, "FAIL case: cannot open %s", path);
-    while ($fgets(line, fd) > 0) begin
+    while ($fgets(
+        line, fd
+    ) > 0) begin
       if (!data_line(line)) continue;
       addr = '0;
       data = '0;
-      op = "";
+      op   = "";
       void'($sscanf(line, "%s %h %h", op, addr, data));
       step = '0;
       step.addr = addr[11:0];
@@ -230,12 +255,14 @@ package kac_ref_pkg;
     logic [31:0] index, hit, rule, action, error;
     fd = $fopen(path, "r");
     if (fd == 0) $fatal(1, "FAIL case: cannot open %s", path);
-    while ($fgets(line, fd) > 0) begin
+    while ($fgets(
+        line, fd
+    ) > 0) begin
       if (!data_line(line)) continue;
       if ($sscanf(line, "%h %h %h %h %h", index, hit, rule, action, error) != 5)
         $fatal(1, "FAIL case: bad line in %s: %s", path, line);
       fault_result[int'(index)] = '{hit: hit[0], rule: rule[11:0], action: action[15:0]};
-      fault_error[int'(index)] = error[1:0];
+      fault_error[int'(index)]  = error[1:0];
     end
     $fclose(fd);
   endfunction
@@ -256,7 +283,7 @@ package kac_ref_pkg;
     kac_key_t fields;
     int width;
     fields = kac_key_t'(key);
-    width = ipv6 ? 128 : 32;
+    width  = ipv6 ? 128 : 32;
     if (rule.table_id != table_id) return 0;
     if (fields.sport < rule.sport_lo || fields.sport > rule.sport_hi) return 0;
     if (fields.dport < rule.dport_lo || fields.dport > rule.dport_hi) return 0;
@@ -275,8 +302,9 @@ package kac_ref_pkg;
     first = version_first[version];
     last = first + version_count[version];
     for (int idx = first; idx < last; idx++) begin
-      if ((!result.hit || rules[idx].id < result.rule)
-          && rule_matches(rules[idx], table_id, tables[table_id].ipv6, key)) begin
+      if ((!result.hit || rules[idx].id < result.rule) && rule_matches(
+              rules[idx], table_id, tables[table_id].ipv6, key
+          )) begin
         result.hit = 1'b1;
         result.rule = rules[idx].id;
         result.action = rules[idx].action;

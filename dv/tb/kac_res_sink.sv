@@ -34,10 +34,10 @@ module kac_res_sink (
         if (remaining > 0) begin
           remaining <= remaining - 1;
         end else if (ready_q) begin
-          ready_q <= 1'b0;
+          ready_q   <= 1'b0;
           remaining <= $urandom_range(stall_max, stall_min);
         end else begin
-          ready_q <= 1'b1;
+          ready_q   <= 1'b1;
           remaining <= $urandom_range(burst_max, 1);
         end
       end

@@ -10,8 +10,8 @@ module kac_tb;
   localparam int unsigned NodeWords = NodeWordsFull;
   localparam int unsigned ParamsValue = (NumSlots << 24) | (NumCtx << 16) | NodeWords;
 
-  logic clk = 1'b0;
-  logic rst_n = 1'b1;
+  logic   clk = 1'b0;
+  logic   rst_n = 1'b1;
   longint cycle = 0;
 
   always #5 clk = ~clk;
@@ -221,7 +221,7 @@ module kac_tb;
     bit ok;
     bit reads_known;
     int reads;
-    ok = 1'b0;
+    ok   = 1'b0;
     want = "";
     if (!entry.loaded || entry.index < 0) begin
       want = $sformatf("miss, default action %04h", entry.action_a);
@@ -236,15 +236,19 @@ module kac_tb;
     // Keys that reach a faulty word have one outcome
     if (fault_result.exists(entry.index) && entry.version_lo == 0) begin
       ref_result = fault_result[entry.index];
-      want = $sformatf("hit %0d rule %0d action %04h error %0d from the fault list",
-                       ref_result.hit, ref_result.rule, ref_result.action,
-                       fault_error[entry.index]);
+      want = $sformatf(
+          "hit %0d rule %0d action %04h error %0d from the fault list",
+          ref_result.hit,
+          ref_result.rule,
+          ref_result.action,
+          fault_error[entry.index]
+      );
       return hit == ref_result.hit && rule == ref_result.rule && action == ref_result.action
           && error == fault_error[entry.index];
     end
 
     for (int version = entry.version_lo; version <= version_hi; version++) begin
-      ref_result = expected_result(entry.index, version);
+      ref_result  = expected_result(entry.index, version);
       reads_known = version == 0 && reads != ReadsUnknown;
       for (int b = 0; b < 2; b++) begin
         if (reads_known && reads > int'(bounds[b])) begin
@@ -252,8 +256,12 @@ module kac_tb;
           if (!hit && rule == 0 && error == 2'b01 && action_ok(entry, action)) ok = 1'b1;
         end else if (ref_result.hit) begin
           if (want == "")
-            want = $sformatf("hit rule %0d action %04h (version %0d)", ref_result.rule,
-                             ref_result.action, version);
+            want = $sformatf(
+                "hit rule %0d action %04h (version %0d)",
+                ref_result.rule,
+                ref_result.action,
+                version
+            );
           if (hit && rule == ref_result.rule && action == ref_result.action && error == 0)
             ok = 1'b1;
         end else begin
@@ -298,17 +306,27 @@ module kac_tb;
           if (res_error[ErrParityBit]) parity_results++;
           last_result = cycle;
           if (entry.index >= 0 && entry.index < latency.size()) begin
-            latency[entry.index] = int'(cycle - entry.cycle);
+            latency[entry.index]  = int'(cycle - entry.cycle);
             observed[entry.index] = {1'b0, res_error, res_hit, res_rule, res_action};
           end
           if (res_tag != entry.tag)
-            sb_error($sformatf("result tag %02h, expected %02h for %s", res_tag, entry.tag,
-                               key_text(entry.index)));
+            sb_error(
+                $sformatf(
+                "result tag %02h, expected %02h for %s", res_tag, entry.tag, key_text(entry.index)
+                ));
           if (!result_ok(entry, res_hit, res_rule, res_action, res_error, want))
             sb_error($sformatf(
                      "%s accepted at cycle %0d: got hit %0d rule %0d action %04h error %0d, expected %s",
-                     key_text(entry.index), entry.cycle, res_hit, res_rule, res_action, res_error,
-                     want));
+                     key_text(
+                         entry.index
+                     ),
+                     entry.cycle,
+                     res_hit,
+                     res_rule,
+                     res_action,
+                     res_error,
+                     want
+                     ));
           if (u_axi.version_issued > entry.version_lo) publish_spans++;
           if (entry.bound_a != entry.bound_b) bound_mixed_seen++;
           else if (res_error[ErrOverrunBit]) bound_overrun_seen++;
@@ -342,7 +360,14 @@ module kac_tb;
       if (key_ready || awready || wready || arready || res_valid || bvalid || rvalid)
         sb_error($sformatf(
                  "port active in reset: key_ready %0d awready %0d wready %0d arready %0d res_valid %0d bvalid %0d rvalid %0d",
-                 key_ready, awready, wready, arready, res_valid, bvalid, rvalid));
+                 key_ready,
+                 awready,
+                 wready,
+                 arready,
+                 res_valid,
+                 bvalid,
+                 rvalid
+                 ));
     end
   end
 
@@ -433,10 +458,10 @@ module kac_tb;
     read_value(RegCommitEpoch, commit_epoch);
     read_value(RegDrainEpoch, value);
     if (value != commit_epoch)
-      fail($sformatf("DRAIN_EPOCH %04h with nothing outstanding, COMMIT_EPOCH %04h", value,
-                     commit_epoch));
-    $display("[%0d] counters agree: %0d lookups, %0d hits, %0d overruns, %0d parity errors",
-             cycle, results, hits, overruns, parity_results);
+      fail($sformatf(
+           "DRAIN_EPOCH %04h with nothing outstanding, COMMIT_EPOCH %04h", value, commit_epoch));
+    $display("[%0d] counters agree: %0d lookups, %0d hits, %0d overruns, %0d parity errors", cycle,
+             results, hits, overruns, parity_results);
   endtask
 
   task automatic finish_checks();
@@ -543,8 +568,11 @@ module kac_tb;
           && fields.sport == 53 && fields.dport == 25 && fields.proto == 4) begin
         found = 1'b1;
         if (observed[idx][28] !== 1'b1 || observed[idx][27:16] !== 12'd4)
-          fail($sformatf("example key (110101, 101000, 53, 25, 4) gave hit %0d R%0d, not R4",
-                         observed[idx][28], observed[idx][27:16]));
+          fail($sformatf(
+               "example key (110101, 101000, 53, 25, 4) gave hit %0d R%0d, not R4",
+               observed[idx][28],
+               observed[idx][27:16]
+               ));
       end
     end
     if (!found) fail("example key (110101, 101000, 53, 25, 4) is not in the key list");
