@@ -21,7 +21,9 @@ SLANG_WAIVERS := $(shell sed -n 's|^// slang \(-Wno-[a-z0-9-]*\).*|\1|p' $(WAIVE
 COV_EXCLUDE := dv/coverage/exclusions.vlt
 KNOWN_ISSUES := dv/known_issues.txt
 
-# Simulation builds and runs
+# Simulation builds and runs, with a compiler cache when one is installed
+export OBJCACHE ?= $(shell command -v ccache 2>/dev/null)
+export CCACHE_DIR ?= $(CURDIR)/$(BUILD)/ccache
 VL_SIM := --binary --timing --timescale 1ns/1ps --assert --x-initial unique --x-assign unique \
   -Wno-fatal --build-jobs $(VL_BUILD_JOBS)
 VL_COV := --coverage-line --coverage-user $(COV_EXCLUDE)
@@ -63,7 +65,8 @@ define vl_run
 	  if [ $$rc -eq 0 ] && [ "$$last" = "PASS $(1)" ]; then echo "PASS $(1)"; \
 	  elif [ $$rc -eq 124 ]; then echo "FAIL $(1): wall-clock time-out after $(TEST_TIMEOUT) s"; \
 	  elif grep -q "^FAIL $(1)" $(2)/run.log; then grep -m 1 "^FAIL $(1)" $(2)/run.log; \
-	  else echo "FAIL $(1): exit code $$rc, last line: $${last:0:160}"; fi > $(2)/result; \
+	  else error=$$(grep -m 1 -e '%Error' -e '%Fatal' $(2)/run.log || echo "$$last"); \
+	    echo "FAIL $(1): exit code $$rc, $${error:0:200}"; fi > $(2)/result; \
 	fi
 	@cat $(2)/result
 endef

@@ -68,6 +68,7 @@ run_one() {
 }
 export -f run_one
 export table out root limit
+export CCACHE_DIR=${CCACHE_DIR:-$root/build/ccache}
 
 # Pick the rows of this run
 mkdir -p "$out"
