@@ -128,15 +128,26 @@ module kac_keyq
   end
 
   // Read ports
+  // Lane reads are addressed one cycle ahead of their data
+  kac_ctx_t [1:0] lane_ctx_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      lane_ctx_q <= '0;
+    end else begin
+      lane_ctx_q <= lane_ctx_i;
+    end
+  end
+
   assign hash_src_o = row_key[hash_ctx_i].src;
-  assign lane_key_o[PairLane] = row_key[lane_ctx_i[PairLane]];
-  assign lane_table_o[PairLane] = row_table[lane_ctx_i[PairLane]];
-  assign lane_table_o[Ip4Lane] = row_table[lane_ctx_i[Ip4Lane]];
+  assign lane_key_o[PairLane] = row_key[lane_ctx_q[PairLane]];
+  assign lane_table_o[PairLane] = row_table[lane_ctx_q[PairLane]];
+  assign lane_table_o[Ip4Lane] = row_table[lane_ctx_q[Ip4Lane]];
 
   // Narrow the IPv4-only lane to the low address bits to save read multiplexers
   always_comb begin
     kac_key_t key;
-    key = row_key[lane_ctx_i[Ip4Lane]];
+    key = row_key[lane_ctx_q[Ip4Lane]];
     lane_key_o[Ip4Lane] = key;
     lane_key_o[Ip4Lane].src = AddrW'(key.src[Ip4AddrW-1:0]);
     lane_key_o[Ip4Lane].dst = AddrW'(key.dst[Ip4AddrW-1:0]);

@@ -16,8 +16,7 @@ module kac_match
     input  kac_word_t      [1:0] lane_word_i,
     output kac_lane_resp_t [1:0] lane_resp_o,
 
-    // Key store reads
-    output kac_ctx_t   [1:0] key_ctx_o,
+    // Key store reads, addressed by the walk in the issue cycle
     input  kac_key_t   [1:0] key_i,
     input  kac_table_t [1:0] key_table_i,
 
@@ -49,11 +48,6 @@ module kac_match
   logic           [NumLanes-1:0] improve_q;
   kac_action_t    [NumLanes-1:0] action_d;
   kac_action_t    [NumLanes-1:0] lane_action_q;
-
-  // Key reads follow the lane requests
-  for (genvar lane = 0; lane < NumLanes; lane++) begin : gen_key_ctx
-    assign key_ctx_o[lane] = lane_req_i[lane].ctx;
-  end
 
   // Compare lanes
   for (genvar lane = 0; lane < NumLanes; lane++) begin : gen_lane

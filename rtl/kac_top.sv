@@ -196,6 +196,7 @@ module kac_top
       .lane_req_o  (lane_req),
       .lane_word_o (lane_word),
       .lane_resp_i (lane_resp),
+      .key_ctx_o   (lane_key_ctx),
       .done_o      (done)
   );
 
@@ -205,7 +206,6 @@ module kac_top
       .alloc_i     (alloc),
       .lane_req_i  (lane_req),
       .lane_word_i (lane_word),
-      .key_ctx_o   (lane_key_ctx),
       .key_i       (lane_key),
       .key_table_i (lane_key_table),
       .lane_resp_o (lane_resp),

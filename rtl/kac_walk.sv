@@ -21,6 +21,7 @@ module kac_walk
     output kac_lane_req_t  [          1:0] lane_req_o,
     output kac_word_t      [          1:0] lane_word_o,
     input  kac_lane_resp_t [          1:0] lane_resp_i,
+    output kac_ctx_t       [          1:0] key_ctx_o,
     output kac_done_t                      done_o
 );
 
@@ -236,6 +237,11 @@ module kac_walk
   end
 
   assign lane_req_o = lane_req_q;
+
+  // Key reads are addressed in the issue cycle, so the key and the word meet
+  for (genvar l = 0; l < NumLanes; l++) begin : g_key_ctx
+    assign key_ctx_o[l] = lane_req_d[l].ctx;
+  end
 
   // Follow the verdict of each lane
   for (genvar l = 0; l < NumLanes; l++) begin : g_lane

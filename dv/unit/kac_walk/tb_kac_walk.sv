@@ -102,6 +102,7 @@ module tb_kac_walk;
       .lane_req_o  (lane_req),
       .lane_word_o (lane_word),
       .lane_resp_i (lane_resp),
+      .key_ctx_o   (key_ctx),
       .done_o      (done)
   );
 
@@ -111,7 +112,6 @@ module tb_kac_walk;
       .alloc_i    (alloc),
       .lane_req_i (lane_req),
       .lane_word_i(lane_word),
-      .key_ctx_o  (key_ctx),
       .key_i      (key),
       .key_table_i(key_table),
       .lane_resp_o(lane_resp),
@@ -124,9 +124,14 @@ module tb_kac_walk;
   kac_key_t   key_store  [NumCtx];
   kac_table_t table_store[NumCtx];
 
+  // Key reads are addressed in the issue cycle and answered in the next
+  kac_ctx_t [1:0] key_ctx_q;
+
+  always_ff @(posedge clk_i) key_ctx_q <= key_ctx;
+
   for (genvar lane = 0; lane < 2; lane++) begin : gen_key_read
-    assign key[lane] = key_store[key_ctx[lane]];
-    assign key_table[lane] = table_store[key_ctx[lane]];
+    assign key[lane] = key_store[key_ctx_q[lane]];
+    assign key_table[lane] = table_store[key_ctx_q[lane]];
   end
 
   // Shadow of the node banks
