@@ -60,7 +60,7 @@ define vl_run
 	@if [ ! -f $(dir $(3))build.ok ]; then \
 	  echo "FAIL $(1): testbench did not build" > $(2)/result; \
 	else \
-	  rc=0; timeout $(TEST_TIMEOUT) $(3) $(RUN_ARGS) $(4) > $(2)/run.log 2>&1 || rc=$$?; \
+	  rc=0; timeout $(TEST_TIMEOUT) stdbuf -oL $(3) $(RUN_ARGS) $(4) > $(2)/run.log 2>&1 || rc=$$?; \
 	  last=$$(grep -v -e '^- ' -e '^\s*$$' $(2)/run.log | tail -n 1); \
 	  if [ $$rc -eq 0 ] && [ "$$last" = "PASS $(1)" ]; then echo "PASS $(1)"; \
 	  elif [ $$rc -eq 124 ]; then echo "FAIL $(1): wall-clock time-out after $(TEST_TIMEOUT) s"; \

@@ -5,7 +5,7 @@ cd "$(dirname "$0")/../.."
 
 table=${MUTANT_TABLE:-dv/mutants/mutants.tsv}
 jobs=${MUTANT_JOBS:-$(nproc)}
-limit=${MUTANT_TIMEOUT:-1200}
+limit=${MUTANT_TIMEOUT:-600}
 scope=ci
 if [ "${1:-}" = "--all" ]; then
   scope=all
