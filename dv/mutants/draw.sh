@@ -98,6 +98,7 @@ test_for() {
 if [ ! -s "$table" ]; then
   {
     echo "# Deliberate test bugs. run.sh applies each row to a copy of the tree in build/mutants/<id>/, never to rtl/."
+    echo "# A row runs in make ci once ci is yes, which is set when the tests of its unit first pass. A survivor needs a new test, an equivalence proof or a waiver reason (two at most)."
     printf '# id\tfile\tline\tclass\told\tnew\ttest\tci\twaiver\n'
   } > "$table"
 fi
