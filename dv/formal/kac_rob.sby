@@ -1,5 +1,8 @@
 # Reorder buffer proof at eight slots, by k-induction
 
+# The slot storage sits behind clock gates, so the proof runs in multiclock mode from a global
+# clock. The harness is read by the Verilog front end because read_slang has no global clock.
+# Without the Depth override the same proof covers all 32 slots in about nine minutes.
 [options]
 mode prove
 depth 12
