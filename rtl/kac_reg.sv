@@ -187,8 +187,9 @@ module kac_reg
   assign wr_table = wr_addr.sel inside {SelKeyType, SelBound, SelDefaultAction, SelWildcard,
                                         SelLength};
 
-  assign s_axi_awready_o = wr_ready;
-  assign s_axi_wready_o = wr_ready;
+  // Neither channel is taken alone, so address and data always pair up
+  assign s_axi_awready_o = wr_fire;
+  assign s_axi_wready_o = wr_fire;
   assign s_axi_bvalid_o = bvalid_q;
   assign s_axi_bresp_o = bresp_q;
 
