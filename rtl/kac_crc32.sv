@@ -5,8 +5,9 @@
 module kac_crc32
   import kac_pkg::*;
 #(
-    parameter  int unsigned MsgBytes = 6,
-    localparam int unsigned MsgW     = 8 * MsgBytes
+    parameter  int unsigned            MsgBytes = 6,
+    parameter  logic        [CrcW-1:0] OutMask  = '1,
+    localparam int unsigned            MsgW     = 8 * MsgBytes
 ) (
     input  logic [MsgW-1:0] msg_i,
     output logic [CrcW-1:0] crc_o
@@ -48,9 +49,13 @@ module kac_crc32
   localparam logic [CrcW-1:0][MsgW-1:0] Taps = crc_taps();
   localparam logic [CrcW-1:0] Seed = crc_seed();
 
-  // Reduce each output bit as a balanced XOR tree
+  // Reduce each output bit as a balanced XOR tree, leaving bits nobody reads at zero
   for (genvar pos = 0; pos < CrcW; pos++) begin : g_bit
-    assign crc_o[pos] = Seed[pos] ^ (^(msg_i & Taps[pos]));
+    if (OutMask[pos]) begin : g_used
+      assign crc_o[pos] = Seed[pos] ^ (^(msg_i & Taps[pos]));
+    end else begin : g_unused
+      assign crc_o[pos] = 1'b0;
+    end
   end
 
 endmodule

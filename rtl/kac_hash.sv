@@ -31,73 +31,120 @@ module kac_hash
   localparam int unsigned ByteW = 8;
   localparam int unsigned MsgBytes4 = 2 + Ip4AddrW / ByteW;
   localparam int unsigned MsgBytes6 = 2 + AddrW / ByteW;
+  localparam int unsigned NetBytes = MsgBytes6 - 1;
   localparam int unsigned MaskBitW = 3;
   localparam int unsigned MaskBlocks = AddrW >> MaskBitW;
   localparam int unsigned MaskBlockW = $clog2(MaskBlocks);
+  localparam int unsigned Ip4LenW = $clog2(Ip4MaxLen);
+  localparam int unsigned Ip6OnlyBlocks = (AddrW - Ip4AddrW) >> MaskBitW;
+  localparam logic [CrcW-1:0] HashBits = {
+    {HashW{1'b1}}, {(CrcW - 2 * HashW) {1'b0}}, {HashW{1'b1}}
+  };
 
   typedef logic [MaxLen-1:0] kac_walk_vec_t;
 
-  // OR of every bit at or above each position, as a Sklansky prefix network
-  function automatic kac_walk_vec_t or_from_top(kac_walk_vec_t vec);
-    kac_walk_vec_t span;
-    int unsigned   top;
-    int unsigned   half;
-    span = vec;
+  // Position of the highest set bit, as a tree of two-way picks
+  function automatic logic [LevelsW:0] find_top(kac_walk_vec_t vec);
+    kac_walk_vec_t                           found;
+    logic          [MaxLen-1:0][LevelsW-1:0] index;
+    logic                                    upper;
+    found = vec;
+    index = '0;
     for (int unsigned level = 0; level < LevelsW; level++) begin
-      half = 1 << level;
-      for (int unsigned pos = 0; pos < MaxLen; pos++) begin
-        top = MaxLen - 1 - pos;
-        if ((top & half) != 0) begin
-          span[pos] = span[pos] | span[MaxLen-1-((top&~(2*half-1))+half-1)];
-        end
+      for (int unsigned node = 0; node < (MaxLen >> (level + 1)); node++) begin
+        upper = found[2*node+1];
+        index[node] = upper ? index[2*node+1] : index[2*node];
+        index[node][level] = upper;
+        found[node] = found[2*node+1] | found[2*node];
       end
     end
-    return span;
+    return {found[0], index[0]};
   endfunction
 
-  // Positions whose length has a given bit set
-  function automatic kac_walk_vec_t len_bit_taps(int unsigned len_bit);
-    kac_walk_vec_t taps;
-    for (int unsigned pos = 0; pos < MaxLen; pos++) begin
-      taps[pos] = (((pos + 1) >> len_bit) & 1) != 0;
-    end
-    return taps;
-  endfunction
-
-  // Encode a one-hot walker vector as its length
-  function automatic kac_len_t len_encode(kac_walk_vec_t onehot);
-    kac_len_t len;
-    for (int unsigned len_bit = 0; len_bit < LenW; len_bit++) begin
-      len[len_bit] = |(onehot & len_bit_taps(len_bit));
-    end
-    return len;
-  endfunction
-
-  // Keep the top len bits of an address, decoded in blocks of eight bits
-  function automatic kac_addr_t len_mask(kac_len_t len);
-    logic        [     MaskBlocks-1:0] block_below;
-    logic        [     MaskBlocks-1:0] block_equal;
-    logic        [(1 << MaskBitW)-1:0] bit_below;
-    logic        [     MaskBlockW-1:0] len_block;
-    logic        [       MaskBitW-1:0] len_bit;
-    kac_addr_t                         mask;
-    int unsigned                       depth;
-    len_block = len[MaskBitW+:MaskBlockW];
-    len_bit   = len[MaskBitW-1:0];
+  // One-hot position from its index, through two predecoded halves
+  function automatic kac_walk_vec_t decode(logic [LevelsW-1:0] index);
+    logic          [     MaskBlocks-1:0] block_hot;
+    logic          [(1 << MaskBitW)-1:0] bit_hot;
+    kac_walk_vec_t                       onehot;
     for (int unsigned block = 0; block < MaskBlocks; block++) begin
-      block_below[block] = MaskBlockW'(block) < len_block;
-      block_equal[block] = MaskBlockW'(block) == len_block;
+      block_hot[block] = index[LevelsW-1:MaskBitW] == MaskBlockW'(block);
     end
     for (int unsigned pos = 0; pos < (1 << MaskBitW); pos++) begin
-      bit_below[pos] = MaskBitW'(pos) < len_bit;
+      bit_hot[pos] = index[MaskBitW-1:0] == MaskBitW'(pos);
+    end
+    for (int unsigned pos = 0; pos < MaxLen; pos++) begin
+      onehot[pos] = block_hot[pos>>MaskBitW] & bit_hot[pos&((1<<MaskBitW)-1)];
+    end
+    return onehot;
+  endfunction
+
+  // Keep the top len bits of an address, decoded in blocks of eight bits.
+  // An IPv4 length is taken as 96 more, with the blocks above the IPv4
+  // address cleared, so both key types share one hash network.
+  function automatic kac_addr_t len_mask(kac_len_t len, kac_key_type_e key_type);
+    kac_len_t                          span;
+    logic        [     MaskBlocks-1:0] block_full;
+    logic        [     MaskBlocks-1:0] block_part;
+    logic        [(1 << MaskBitW)-1:0] bit_below;
+    logic        [     MaskBlockW-1:0] span_block;
+    logic        [       MaskBitW-1:0] span_bit;
+    logic                              ip6;
+    kac_addr_t                         mask;
+    int unsigned                       depth;
+    ip6 = key_type == KeyIpv6;
+    span = ip6 ? len : {len[Ip4LenW], ~len[Ip4LenW], ~len[Ip4LenW], len[Ip4LenW-1:0]};
+    span_block = span[MaskBitW+:MaskBlockW];
+    span_bit = span[MaskBitW-1:0];
+    for (int unsigned block = 0; block < MaskBlocks; block++) begin
+      block_full[block] = span[LenW-1] | (MaskBlockW'(block) < span_block);
+      block_part[block] = MaskBlockW'(block) == span_block;
+      if (block < Ip6OnlyBlocks) begin
+        block_full[block] = block_full[block] & ip6;
+        block_part[block] = block_part[block] & ip6;
+      end
+    end
+    for (int unsigned pos = 0; pos < (1 << MaskBitW); pos++) begin
+      bit_below[pos] = MaskBitW'(pos) < span_bit;
     end
     for (int unsigned pos = 0; pos < AddrW; pos++) begin
       depth = AddrW - 1 - pos;
-      mask[pos] = len[LenW-1] | block_below[depth>>MaskBitW]
-          | (block_equal[depth>>MaskBitW] & bit_below[depth&((1<<MaskBitW)-1)]);
+      mask[pos] = block_full[depth>>MaskBitW]
+          | (block_part[depth>>MaskBitW] & bit_below[depth&((1<<MaskBitW)-1)]);
     end
     return mask;
   endfunction
+
+  // zlib CRC-32 of the low bytes of a message, first byte most significant
+  function automatic logic [CrcW-1:0] crc_bytes(logic [8*MsgBytes6-1:0] msg, int unsigned bytes);
+    logic [CrcW-1:0] state;
+    state = '1;
+    for (int unsigned idx = 0; idx < bytes; idx++) begin
+      state[ByteW-1:0] = state[ByteW-1:0] ^ msg[ByteW*(bytes-1-idx)+:ByteW];
+      for (int unsigned step = 0; step < ByteW; step++) begin
+        state = (state >> 1) ^ (state[0] ? CrcPoly : '0);
+      end
+    end
+    return ~state;
+  endfunction
+
+  // Term that turns the network's CRC of the masked address and length into
+  // the CRC of the whole message. The CRC is affine, so the table byte and
+  // the preset of each message length add a constant per key type and table.
+  function automatic logic [2*NumTables-1:0][CrcW-1:0] crc_fix_table();
+    logic [2*NumTables-1:0][CrcW-1:0] fix;
+    logic [8*MsgBytes6-1:0]           msg;
+    for (int unsigned table_id = 0; table_id < NumTables; table_id++) begin
+      msg = '0;
+      msg[ByteW*(MsgBytes4-1)+:ByteW] = ByteW'(table_id);
+      fix[table_id] = crc_bytes(msg, MsgBytes4) ^ crc_bytes('0, NetBytes);
+      msg = '0;
+      msg[ByteW*(MsgBytes6-1)+:ByteW] = ByteW'(table_id);
+      fix[NumTables+table_id] = crc_bytes(msg, MsgBytes6) ^ crc_bytes('0, NetBytes);
+    end
+    return fix;
+  endfunction
+
+  localparam logic [2*NumTables-1:0][CrcW-1:0] CrcFix = crc_fix_table();
 
   // Pipeline control
   logic active_q;
@@ -130,12 +177,10 @@ module kac_hash
   kac_table_t sel_table;
 
   // Hashing
-  logic [ByteW-1:0] table_byte;
+  logic [CrcW-1:0] crc_fix;
   kac_addr_t [NumProbes-1:0] probe_mask;
-  logic [NumProbes-1:0][8*MsgBytes4-1:0] msg4;
-  logic [NumProbes-1:0][8*MsgBytes6-1:0] msg6;
-  logic [NumProbes-1:0][CrcW-1:0] crc4;
-  logic [NumProbes-1:0][CrcW-1:0] crc6;
+  logic [NumProbes-1:0][8*NetBytes-1:0] net_msg;
+  logic [NumProbes-1:0][CrcW-1:0] net_crc;
   logic [NumProbes-1:0][CrcW-1:0] crc;
   kac_probe_grp_t grp_d;
   kac_probe_grp_t grp_q;
@@ -167,12 +212,12 @@ module kac_hash
   assign pending[0] = sel_vec;
 
   for (genvar probe = 0; probe < NumProbes; probe++) begin : g_select
-    kac_walk_vec_t above;
+    logic [LevelsW:0] top;
 
-    assign above = or_from_top(pending[probe]) >> 1;
-    assign sel_probe_valid[probe] = |pending[probe];
-    assign sel_probe_len[probe] = len_encode(pending[probe] & ~above);
-    assign pending[probe+1] = pending[probe] & above;
+    assign top = find_top(pending[probe]);
+    assign sel_probe_valid[probe] = top[LevelsW];
+    assign sel_probe_len[probe] = {1'b0, top[LevelsW-1:0]} + kac_len_t'(1);
+    assign pending[probe+1] = pending[probe] & ~decode(top[LevelsW-1:0]);
   end
 
   assign sel_last = ~|pending[NumProbes];
@@ -219,33 +264,25 @@ module kac_hash
     probe_len_q   <= sel_probe_len;
   end
 
-  // Read the source address of the group being hashed
-  assign key_ctx_o  = ctx_q;
-  assign table_byte = ByteW'(table_q);
+  // Address the source read a cycle ahead, so the key store can be a register file
+  assign key_ctx_o = sel_fire ? sel_ctx : ctx_q;
 
-  // Hash four probes in parallel
+  // Hash four probes in parallel through one network each
+  assign crc_fix   = CrcFix[{key_type_q==KeyIpv6, table_q}];
+
   for (genvar probe = 0; probe < NumProbes; probe++) begin : g_probe
-    assign probe_mask[probe] = len_mask(probe_len_q[probe]);
-    assign msg4[probe] = {
-      table_byte, key_src_i[Ip4AddrW-1:0] & probe_mask[probe][AddrW-1-:Ip4AddrW], probe_len_q[probe]
-    };
-    assign msg6[probe] = {table_byte, key_src_i & probe_mask[probe], probe_len_q[probe]};
+    assign probe_mask[probe] = len_mask(probe_len_q[probe], key_type_q);
+    assign net_msg[probe] = {key_src_i & probe_mask[probe], probe_len_q[probe]};
 
     kac_crc32 #(
-        .MsgBytes(MsgBytes4)
-    ) u_crc4 (
-        .msg_i(msg4[probe]),
-        .crc_o(crc4[probe])
+        .MsgBytes(NetBytes),
+        .OutMask (HashBits)
+    ) u_crc (
+        .msg_i(net_msg[probe]),
+        .crc_o(net_crc[probe])
     );
 
-    kac_crc32 #(
-        .MsgBytes(MsgBytes6)
-    ) u_crc6 (
-        .msg_i(msg6[probe]),
-        .crc_o(crc6[probe])
-    );
-
-    assign crc[probe] = (key_type_q == KeyIpv6) ? crc6[probe] : crc4[probe];
+    assign crc[probe] = net_crc[probe] ^ crc_fix;
     assign grp_d.probe[probe].valid = probe_valid_q[probe];
     assign grp_d.probe[probe].len = probe_len_q[probe];
     assign grp_d.probe[probe].k1 = crc[probe][HashW-1:0];

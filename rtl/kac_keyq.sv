@@ -46,27 +46,32 @@ module kac_keyq
   localparam int unsigned PairLane = 0;
   localparam int unsigned Ip4Lane = 1;
 
-  // Free list
-  logic       [   NumCtx-1:0] free_q;
-  logic       [   NumCtx-1:0] free_d;
-  logic       [   NumCtx-1:0] alloc_onehot;
-  logic       [   NumCtx-1:0] release_onehot;
-  kac_ctx_t                   alloc_ctx;
-  logic                       accept;
+  // Fields of the IPv4-only lane
+  typedef struct packed {
+    kac_table_t          table_id;
+    logic [Ip4AddrW-1:0] src;
+    logic [Ip4AddrW-1:0] dst;
+    kac_port_t           sport;
+    kac_port_t           dport;
+    kac_proto_t          proto;
+  } kac_lane4_key_t;
 
-  // Key store
-  logic       [   NumCtx-1:0] row_clk;
-  kac_key_t                   row_key        [NumCtx];
-  kac_table_t                 row_table      [NumCtx];
+  // Free list
+  logic     [   NumCtx-1:0] free_q;
+  logic     [   NumCtx-1:0] free_d;
+  logic     [   NumCtx-1:0] alloc_onehot;
+  logic     [   NumCtx-1:0] release_onehot;
+  kac_ctx_t                 alloc_ctx;
+  logic                     accept;
 
   // Admission FIFO
-  logic       [   NumCtx-1:0] adm_clk;
-  kac_adm_t                   adm_entry      [NumCtx];
-  kac_adm_t                   adm_push;
-  kac_ctx_t                   adm_wr_q;
-  kac_ctx_t                   adm_rd_q;
-  logic       [AdmCountW-1:0] adm_count_q;
-  logic                       adm_pop;
+  logic     [   NumCtx-1:0] adm_clk;
+  kac_adm_t                 adm_entry      [NumCtx];
+  kac_adm_t                 adm_push;
+  kac_ctx_t                 adm_wr_q;
+  kac_ctx_t                 adm_rd_q;
+  logic     [AdmCountW-1:0] adm_count_q;
+  logic                     adm_pop;
 
   // Accept while a context and a result slot are free
   assign key_ready_o = rst_ni && (|free_q) && slot_avail_i;
@@ -107,56 +112,74 @@ module kac_keyq
   assign rob_alloc_o.valid      = accept;
   assign rob_alloc_o.tag        = key_tag_i;
 
-  // Write the key into its context row
-  for (genvar row = 0; row < NumCtx; row++) begin : g_row
-    kac_key_t   key_q;
-    kac_table_t table_q;
+  // Key store, one register-file copy per reader holding only what it uses
+  kac_key_t key;
+  kac_lane4_key_t key4;
+  kac_lane4_key_t lane4_key;
+  logic [TableW+KeyW-1:0] pair_word;
 
-    kac_clkgate u_gate (
-        .clk_i(clk_i),
-        .en_i (accept && alloc_onehot[row]),
-        .clk_o(row_clk[row])
-    );
+  assign key = kac_key_t'(key_i);
+  assign key4.table_id = key_table_i;
+  assign key4.src = key.src[Ip4AddrW-1:0];
+  assign key4.dst = key.dst[Ip4AddrW-1:0];
+  assign key4.sport = key.sport;
+  assign key4.dport = key.dport;
+  assign key4.proto = key.proto;
 
-    always_ff @(posedge row_clk[row]) begin
-      key_q   <= key_i;
-      table_q <= key_table_i;
-    end
+  // Read the hash copy for the context hashed in the next cycle
+  kac_rf_1r1w #(
+      .Depth(NumCtx),
+      .Width(AddrW)
+  ) u_hash_rf (
+      .clk_i  (clk_i),
+      .we_i   (accept),
+      .waddr_i(alloc_ctx),
+      .wdata_i(key.src),
+      .re_i   (1'b1),
+      .raddr_i(hash_ctx_i),
+      .rdata_o(hash_src_o)
+  );
 
-    assign row_key[row]   = key_q;
-    assign row_table[row] = table_q;
-  end
+  // Lane reads are addressed in the walk's issue cycle, one cycle ahead of the word
+  kac_rf_1r1w #(
+      .Depth(NumCtx),
+      .Width(TableW + KeyW)
+  ) u_pair_rf (
+      .clk_i  (clk_i),
+      .we_i   (accept),
+      .waddr_i(alloc_ctx),
+      .wdata_i({key_table_i, key}),
+      .re_i   (1'b1),
+      .raddr_i(lane_ctx_i[PairLane]),
+      .rdata_o(pair_word)
+  );
 
-  // Read ports
-  // Lane reads are addressed one cycle ahead of their data
-  kac_ctx_t [1:0] lane_ctx_q;
+  assign {lane_table_o[PairLane], lane_key_o[PairLane]} = pair_word;
 
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      lane_ctx_q <= '0;
-    end else begin
-      lane_ctx_q <= lane_ctx_i;
-    end
-  end
+  kac_rf_1r1w #(
+      .Depth(NumCtx),
+      .Width($bits(kac_lane4_key_t))
+  ) u_ip4_rf (
+      .clk_i  (clk_i),
+      .we_i   (accept),
+      .waddr_i(alloc_ctx),
+      .wdata_i(key4),
+      .re_i   (1'b1),
+      .raddr_i(lane_ctx_i[Ip4Lane]),
+      .rdata_o(lane4_key)
+  );
 
-  assign hash_src_o = row_key[hash_ctx_i].src;
-  assign lane_key_o[PairLane] = row_key[lane_ctx_q[PairLane]];
-  assign lane_table_o[PairLane] = row_table[lane_ctx_q[PairLane]];
-  assign lane_table_o[Ip4Lane] = row_table[lane_ctx_q[Ip4Lane]];
-
-  // Narrow the IPv4-only lane to the low address bits to save read multiplexers
-  always_comb begin
-    kac_key_t key;
-    key = row_key[lane_ctx_q[Ip4Lane]];
-    lane_key_o[Ip4Lane] = key;
-    lane_key_o[Ip4Lane].src = AddrW'(key.src[Ip4AddrW-1:0]);
-    lane_key_o[Ip4Lane].dst = AddrW'(key.dst[Ip4AddrW-1:0]);
-  end
+  assign lane_table_o[Ip4Lane]     = lane4_key.table_id;
+  assign lane_key_o[Ip4Lane].src   = AddrW'(lane4_key.src);
+  assign lane_key_o[Ip4Lane].dst   = AddrW'(lane4_key.dst);
+  assign lane_key_o[Ip4Lane].sport = lane4_key.sport;
+  assign lane_key_o[Ip4Lane].dport = lane4_key.dport;
+  assign lane_key_o[Ip4Lane].proto = lane4_key.proto;
 
   // Queue contexts for hashing in admission order
-  assign adm_push.ctx      = alloc_ctx;
-  assign adm_push.table_id = key_table_i;
-  assign adm_push.key_type = cfg_i[key_table_i].key_type;
+  assign adm_push.ctx              = alloc_ctx;
+  assign adm_push.table_id         = key_table_i;
+  assign adm_push.key_type         = cfg_i[key_table_i].key_type;
 
   for (genvar row = 0; row < NumCtx; row++) begin : g_adm
     kac_adm_t entry_q;

@@ -2,7 +2,7 @@
 
 KAC_ROOT ?= $(abspath $(dir $(lastword $(MAKEFILE_LIST)))/..)
 KAC_MACRO_DIR = $(PLATFORM_DIR)
-KAC_MACROS = fakeram7_2048x39 fakeram7_64x256 fakeram7_256x256 fakeram7_256x32 fakeram_32x46
+KAC_MACROS = fakeram7_2048x39 fakeram7_64x256 fakeram7_256x256 fakeram7_256x32 fakeram_32x46 fakeregfile_32x46
 
 export PLATFORM = asap7
 export DESIGN_NAME = kac_top

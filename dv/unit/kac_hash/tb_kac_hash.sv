@@ -253,8 +253,11 @@ module tb_kac_hash;
     forever #(HalfPeriod) clk = ~clk;
   end
 
-  // Serve source reads from the context keys
-  assign key_src = key_mem[key_ctx];
+  // Serve source reads from the context keys, one cycle after the address
+  // as the key store's register file does
+  always @(posedge clk) begin
+    key_src <= key_mem[key_ctx];
+  end
 
   // Hold the presented table's length vector, the rest is noise
   always_comb begin
