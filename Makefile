@@ -215,22 +215,29 @@ formal: $(FORMAL:%=$(BUILD)/formal/%.result)
 	@cat $^
 	@! grep -qv "^PASS" $^
 
+# A proof runs where the paths of its [files] section resolve, in dv/formal or
+# at the repository root
 $(BUILD)/formal/%.result: FORCE
 	@mkdir -p $(@D)
 	@echo "prove $*"
-	@cd dv/formal && sby -f --prefix $(CURDIR)/$(BUILD)/formal/$* $*.sby > $(CURDIR)/$(@D)/$*.log 2>&1 || true
+	@first=$$(awk '/^\[files\]/ { on = 1; next } /^\[/ { on = 0 } on && NF { print $$1; exit }' dv/formal/$*.sby); \
+	if [ -e "dv/formal/$$first" ]; then dir=dv/formal; else dir=.; fi; \
+	( cd $$dir && sby -f --prefix $(CURDIR)/$(BUILD)/formal/$* $(CURDIR)/dv/formal/$*.sby ) \
+	  > $(@D)/$*.log 2>&1 || true
 	@awk -v name=$* 'FNR == NR { \
 	    if ($$0 ~ /^\[/) section = $$0; \
 	    if (section != "[options]") next; \
 	    task = ""; if ($$1 ~ /:$$/) { task = substr($$1, 1, length($$1) - 1); $$1 = ""; $$0 = substr($$0, 2) } \
 	    if ($$1 == "mode" || $$1 == "depth") option[task, $$1] = $$2; next } \
 	  /\] DONE \(/ { \
-	    task = $$0; sub(/.*_/, "", task); sub(/\].*/, "", task); \
+	    task = $$0; sub(/^[^[]*\[/, "", task); sub(/\].*/, "", task); sub(/.*\//, "", task); \
+	    if (task == name) task = ""; else sub("^" name "_", "", task); \
 	    verdict = ($$0 ~ /DONE \(PASS/) ? "PASS" : "FAIL"; \
 	    mode = ((task, "mode") in option) ? option[task, "mode"] : option["", "mode"]; \
 	    depth = ((task, "depth") in option) ? option[task, "depth"] : option["", "depth"]; \
 	    status = $$0; sub(/.*DONE /, "", status); \
-	    print verdict " " name "/" task ": mode " mode ", depth " (depth == "" ? "default" : depth) ", " status; done = 1 } \
+	    print verdict " " name (task == "" ? "" : "/" task) ": mode " mode ", depth " (depth == "" ? "default" : depth) ", " status; \
+	    done = 1 } \
 	  END { if (!done) print "FAIL " name ": no task finished, see build/formal/" name ".log" }' \
 	  dv/formal/$*.sby $(@D)/$*.log > $@
 	@cat $@

@@ -5,7 +5,7 @@ cd "$(dirname "$0")/../.."
 
 table=${MUTANT_TABLE:-dv/mutants/mutants.tsv}
 jobs=${MUTANT_JOBS:-$(nproc)}
-limit=${MUTANT_TIMEOUT:-600}
+limit=${MUTANT_TIMEOUT:-1200}
 scope=ci
 if [ "${1:-}" = "--all" ]; then
   scope=all
@@ -80,7 +80,7 @@ ids=$(awk -F'\t' -v scope="$scope" -v pick="$*" '
 total=$(awk -F'\t' '$1 !~ /^#/ && NF >= 7' "$table" | wc -l)
 echo "running $(echo "$ids" | grep -c .) of $total mutants on $jobs jobs"
 for id in $ids; do rm -f "$out/$id.result"; done
-echo "$ids" | grep . | xargs -r -P "$jobs" -I{} bash -c 'run_one {}; cat "$out/{}.result"' || true
+echo "$ids" | grep . | xargs -r -P "$jobs" -n 1 bash -c 'run_one "$1"; cat "$out/$1.result"' _ || true
 
 # Summarize
 killed=0; survived=0; waived=0; other=0
