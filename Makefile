@@ -203,6 +203,7 @@ synth:
 	  > $(BUILD)/synth/flow.log 2>&1 || { tail -n 30 $(BUILD)/synth/flow.log; exit 1; }
 	@echo "time the netlist at the slow corner"
 	@KAC_ROOT=$(CURDIR) WORK_HOME=$(CURDIR)/$(BUILD)/synth FLOW_HOME=$(FLOW_HOME) \
+	  KAC_MACROS="$$(sed -n 's/^KAC_MACROS = //p' syn/config.mk)" \
 	  sta -no_init -exit syn/sta.tcl > $(BUILD)/synth/sta.log 2>&1 || { tail -n 30 $(BUILD)/synth/sta.log; exit 1; }
 	@syn/summary.sh $(BUILD)/synth | tee $(BUILD)/synth/summary.txt
 

@@ -2,7 +2,7 @@
 
 set platform $::env(FLOW_HOME)/platforms/asap7
 set results $::env(WORK_HOME)/results/asap7/kac_top/base
-set macros {fakeram7_2048x39 fakeram7_64x256 fakeram7_256x256 fakeram7_256x32 fakeram_32x46}
+set macros $::env(KAC_MACROS)
 
 # Read the slow-corner cells and the macros
 foreach lib [lsort [glob $platform/lib/NLDM/asap7sc7p5t_*_RVT_SS_nldm_2*.lib*]] {

@@ -19,7 +19,7 @@ awk -v budget="$budget" '
     next
   }
   $NF == "cells" { cells[unit] += $1; next }
-  $NF ~ /^fakeram/ { macros[unit] += $1; byname[$NF] += $1 }
+  $NF ~ /^fake(ram|regfile)/ { macros[unit] += $1; byname[$NF] += $1 }
   END {
     for (unit in cells) {
       std = cells[unit] - macros[unit]
