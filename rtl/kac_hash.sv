@@ -43,39 +43,40 @@ module kac_hash
 
   typedef logic [MaxLen-1:0] kac_walk_vec_t;
 
-  // Position of the highest set bit, as a tree of two-way picks
-  function automatic logic [LevelsW:0] find_top(kac_walk_vec_t vec);
-    kac_walk_vec_t                           found;
-    logic          [MaxLen-1:0][LevelsW-1:0] index;
-    logic                                    upper;
-    found = vec;
-    index = '0;
+  // OR of every bit at or above each position, as a Sklansky prefix network
+  function automatic kac_walk_vec_t or_from_top(kac_walk_vec_t vec);
+    kac_walk_vec_t span;
+    int unsigned   top;
+    int unsigned   half;
+    span = vec;
     for (int unsigned level = 0; level < LevelsW; level++) begin
-      for (int unsigned node = 0; node < (MaxLen >> (level + 1)); node++) begin
-        upper = found[2*node+1];
-        index[node] = upper ? index[2*node+1] : index[2*node];
-        index[node][level] = upper;
-        found[node] = found[2*node+1] | found[2*node];
+      half = 1 << level;
+      for (int unsigned pos = 0; pos < MaxLen; pos++) begin
+        top = MaxLen - 1 - pos;
+        if ((top & half) != 0) begin
+          span[pos] = span[pos] | span[MaxLen-1-((top&~(2*half-1))+half-1)];
+        end
       end
     end
-    return {found[0], index[0]};
+    return span;
   endfunction
 
-  // One-hot position from its index, through two predecoded halves
-  function automatic kac_walk_vec_t decode(logic [LevelsW-1:0] index);
-    logic          [     MaskBlocks-1:0] block_hot;
-    logic          [(1 << MaskBitW)-1:0] bit_hot;
-    kac_walk_vec_t                       onehot;
-    for (int unsigned block = 0; block < MaskBlocks; block++) begin
-      block_hot[block] = index[LevelsW-1:MaskBitW] == MaskBlockW'(block);
-    end
-    for (int unsigned pos = 0; pos < (1 << MaskBitW); pos++) begin
-      bit_hot[pos] = index[MaskBitW-1:0] == MaskBitW'(pos);
-    end
+  // Positions whose length has a given bit set
+  function automatic kac_walk_vec_t len_bit_taps(int unsigned len_bit);
+    kac_walk_vec_t taps;
     for (int unsigned pos = 0; pos < MaxLen; pos++) begin
-      onehot[pos] = block_hot[pos>>MaskBitW] & bit_hot[pos&((1<<MaskBitW)-1)];
+      taps[pos] = (((pos + 1) >> len_bit) & 1) != 0;
     end
-    return onehot;
+    return taps;
+  endfunction
+
+  // Encode a one-hot walker vector as its length
+  function automatic kac_len_t len_encode(kac_walk_vec_t onehot);
+    kac_len_t len;
+    for (int unsigned len_bit = 0; len_bit < LenW; len_bit++) begin
+      len[len_bit] = |(onehot & len_bit_taps(len_bit));
+    end
+    return len;
   endfunction
 
   // Keep the top len bits of an address, decoded in blocks of eight bits.
@@ -212,12 +213,12 @@ module kac_hash
   assign pending[0] = sel_vec;
 
   for (genvar probe = 0; probe < NumProbes; probe++) begin : g_select
-    logic [LevelsW:0] top;
+    kac_walk_vec_t above;
 
-    assign top = find_top(pending[probe]);
-    assign sel_probe_valid[probe] = top[LevelsW];
-    assign sel_probe_len[probe] = {1'b0, top[LevelsW-1:0]} + kac_len_t'(1);
-    assign pending[probe+1] = pending[probe] & ~decode(top[LevelsW-1:0]);
+    assign above = or_from_top(pending[probe]) >> 1;
+    assign sel_probe_valid[probe] = |pending[probe];
+    assign sel_probe_len[probe] = len_encode(pending[probe] & ~above);
+    assign pending[probe+1] = pending[probe] & above;
   end
 
   assign sel_last = ~|pending[NumProbes];
