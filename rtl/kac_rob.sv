@@ -30,26 +30,45 @@ module kac_rob
 );
 
   localparam int unsigned IdxW = (Depth > 1) ? $clog2(Depth) : 1;
+  localparam int unsigned CacheDepth = 2;
+  localparam int unsigned TagEpochW = TagW + EpochW;
+  localparam int unsigned ResultW = $bits(kac_result_t);
 
   typedef logic [IdxW-1:0] kac_rob_idx_t;
   typedef logic [IdxW:0] kac_rob_ptr_t;
 
-  kac_rob_ptr_t             head_q;
-  kac_rob_ptr_t             tail_q;
-  kac_rob_ptr_t             count;
-  kac_rob_idx_t             head_idx;
-  kac_rob_idx_t             tail_idx;
-  logic                     empty;
-  logic                     full;
-  logic                     push;
-  logic                     pop;
-  logic         [Depth-1:0] complete_q;
-  logic         [Depth-1:0] complete_d;
+  typedef struct packed {
+    kac_tag_t   tag;
+    kac_epoch_t epoch;
+  } kac_rob_info_t;
 
-  // Slot payloads, not reset
-  kac_tag_t     [Depth-1:0] slot_tag;
-  kac_epoch_t   [Depth-1:0] slot_epoch;
-  kac_result_t  [Depth-1:0] slot_result;
+  kac_rob_ptr_t                   head_q;
+  kac_rob_ptr_t                   tail_q;
+  kac_rob_ptr_t                   count;
+  kac_rob_idx_t                   head_idx;
+  kac_rob_idx_t                   tail_idx;
+  kac_rob_idx_t                   fetch_idx;
+  kac_rob_idx_t                   wr_offset;
+  logic                           empty;
+  logic                           full;
+  logic                           push;
+  logic                           pop;
+  logic                           fetch;
+  logic                           bypass;
+  logic                           wr_direct;
+  logic          [     Depth-1:0] complete_q;
+  logic          [     Depth-1:0] complete_d;
+  logic                           arrive_q;
+  logic                           arrive_complete_q;
+
+  // Register file ports
+  kac_rob_info_t                  alloc_info;
+  kac_rob_info_t                  fetch_info;
+  kac_result_t                    fetch_result;
+
+  // Copies of the two oldest slots, indexed by the low slot bit
+  kac_rob_info_t [CacheDepth-1:0] cache_info;
+  kac_result_t   [CacheDepth-1:0] cache_result;
 
   // Occupancy
   assign head_idx = head_q[IdxW-1:0];
@@ -61,14 +80,24 @@ module kac_rob
   assign slot_avail_o = !full;
   assign slot_tail_o = kac_slot_t'(tail_idx);
 
-  // Head slot offer
-  assign res_valid_o = !empty && complete_q[head_idx];
-  assign res_tag_o = slot_tag[head_idx];
-  assign res_o = slot_result[head_idx];
-  assign drain_epoch_o = empty ? commit_epoch_i : slot_epoch[head_idx];
-
   assign push = alloc_i.valid;
   assign pop = res_valid_o && res_ready_i;
+
+  // Head slot offer
+  assign res_valid_o = !empty && complete_q[head_idx];
+  assign res_tag_o = cache_info[head_idx[0]].tag;
+  assign res_o = cache_result[head_idx[0]];
+  assign drain_epoch_o = empty ? commit_epoch_i : cache_info[head_idx[0]].epoch;
+
+  // Slots after the second wait in the register files and move up one per pop
+  assign bypass = push && (count - kac_rob_ptr_t'(pop) < kac_rob_ptr_t'(CacheDepth));
+  assign fetch = pop && (count > kac_rob_ptr_t'(CacheDepth));
+  assign fetch_idx = head_idx + kac_rob_idx_t'(CacheDepth);
+
+  // A result for a cached slot, or for the slot being fetched, goes straight to the cache
+  assign wr_offset = wr_i.slot[IdxW-1:0] - head_idx;
+  assign wr_direct = wr_i.valid && (wr_offset < kac_rob_idx_t'(CacheDepth)
+                                    || (wr_offset == kac_rob_idx_t'(CacheDepth) && pop));
 
   // Complete flags
   always_comb begin
@@ -83,53 +112,106 @@ module kac_rob
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      head_q     <= '0;
-      tail_q     <= '0;
-      complete_q <= '0;
+      head_q            <= '0;
+      tail_q            <= '0;
+      complete_q        <= '0;
+      arrive_q          <= 1'b0;
+      arrive_complete_q <= 1'b0;
     end else begin
-      head_q     <= head_q + kac_rob_ptr_t'(pop);
-      tail_q     <= tail_q + kac_rob_ptr_t'(push);
-      complete_q <= complete_d;
+      head_q            <= head_q + kac_rob_ptr_t'(pop);
+      tail_q            <= tail_q + kac_rob_ptr_t'(push);
+      complete_q        <= complete_d;
+      arrive_q          <= fetch;
+      arrive_complete_q <= fetch && complete_q[fetch_idx];
     end
   end
 
-  // Per-slot storage behind clock gates
-  for (genvar slot = 0; slot < Depth; slot++) begin : g_slot
-    logic        alloc_en;
-    logic        alloc_clk;
-    logic        wr_en;
-    logic        wr_clk;
-    kac_tag_t    tag_q;
-    kac_epoch_t  epoch_q;
-    kac_result_t result_q;
+  // Tag and epoch at allocation, result at completion
+  assign alloc_info = '{tag: alloc_i.tag, epoch: commit_epoch_i};
 
-    assign alloc_en = push && (tail_idx == kac_rob_idx_t'(slot));
-    assign wr_en = wr_i.valid && (wr_i.slot[IdxW-1:0] == kac_rob_idx_t'(slot));
+`ifdef FORMAL
+  // Same timing as the register file wrapper, with a read of the word being written left open
+  kac_rob_info_t info_mem[Depth];
+  kac_result_t result_mem[Depth];
+  (* anyseq *) kac_result_t result_collide;
 
-    kac_clkgate u_alloc_gate (
+  always_ff @(posedge clk_i) begin
+    if (push) begin
+      info_mem[tail_idx] <= alloc_info;
+    end
+    if (wr_i.valid) begin
+      result_mem[wr_i.slot[IdxW-1:0]] <= wr_i.result;
+    end
+    if (fetch) begin
+      fetch_info <= info_mem[fetch_idx];
+      fetch_result <= (wr_i.valid && wr_i.slot[IdxW-1:0] == fetch_idx) ? result_collide
+                      : result_mem[fetch_idx];
+    end
+  end
+`else
+  kac_rf_1r1w #(
+      .Depth(Depth),
+      .Width(TagEpochW)
+  ) u_info_rf (
+      .clk_i  (clk_i),
+      .we_i   (push),
+      .waddr_i(tail_idx),
+      .wdata_i(alloc_info),
+      .re_i   (fetch),
+      .raddr_i(fetch_idx),
+      .rdata_o(fetch_info)
+  );
+
+  kac_rf_1r1w #(
+      .Depth(Depth),
+      .Width(ResultW)
+  ) u_result_rf (
+      .clk_i  (clk_i),
+      .we_i   (wr_i.valid),
+      .waddr_i(wr_i.slot[IdxW-1:0]),
+      .wdata_i(wr_i.result),
+      .re_i   (fetch),
+      .raddr_i(fetch_idx),
+      .rdata_o(fetch_result)
+  );
+`endif
+
+  // Head cache, two entries behind clock gates
+  for (genvar entry = 0; entry < CacheDepth; entry++) begin : g_cache
+    logic          alloc_sel;
+    logic          arrive_sel;
+    logic          wr_sel;
+    logic          info_clk;
+    logic          result_clk;
+    kac_rob_info_t info_q;
+    kac_result_t   result_q;
+
+    assign alloc_sel = bypass && (tail_idx[0] == 1'(entry));
+    assign arrive_sel = arrive_q && (head_idx[0] != 1'(entry));
+    assign wr_sel = wr_direct && (wr_i.slot[0] == 1'(entry));
+
+    kac_clkgate u_info_gate (
         .clk_i(clk_i),
-        .en_i (alloc_en),
-        .clk_o(alloc_clk)
+        .en_i (alloc_sel || arrive_sel),
+        .clk_o(info_clk)
     );
 
-    kac_clkgate u_wr_gate (
+    kac_clkgate u_result_gate (
         .clk_i(clk_i),
-        .en_i (wr_en),
-        .clk_o(wr_clk)
+        .en_i (wr_sel || (arrive_sel && arrive_complete_q)),
+        .clk_o(result_clk)
     );
 
-    always_ff @(posedge alloc_clk) begin
-      tag_q   <= alloc_i.tag;
-      epoch_q <= commit_epoch_i;
+    always_ff @(posedge info_clk) begin
+      info_q <= alloc_sel ? alloc_info : fetch_info;
     end
 
-    always_ff @(posedge wr_clk) begin
-      result_q <= wr_i.result;
+    always_ff @(posedge result_clk) begin
+      result_q <= wr_sel ? wr_i.result : fetch_result;
     end
 
-    assign slot_tag[slot]    = tag_q;
-    assign slot_epoch[slot]  = epoch_q;
-    assign slot_result[slot] = result_q;
+    assign cache_info[entry]   = info_q;
+    assign cache_result[entry] = result_q;
   end
 
   // Checks shared by simulation and the formal proof
@@ -144,13 +226,15 @@ module kac_rob
 
   typedef logic [SeqW-1:0] kac_rob_seq_t;
 
-  kac_rob_seq_t             alloc_seq_q;
-  kac_rob_seq_t             pop_seq_q;
-  kac_rob_seq_t [Depth-1:0] slot_seq_q;
-  logic         [Depth-1:0] taken;
-  logic                     wr_taken;
-  logic                     wr_complete;
-  logic                     wr_in_range;
+  kac_rob_seq_t              alloc_seq_q;
+  kac_rob_seq_t              pop_seq_q;
+  kac_rob_seq_t  [Depth-1:0] slot_seq_q;
+  logic          [Depth-1:0] taken;
+  logic                      wr_taken;
+  logic                      wr_complete;
+  logic                      wr_in_range;
+  kac_rob_info_t [Depth-1:0] slot_info;
+  kac_result_t   [Depth-1:0] slot_result;
 
   // Slots between head and tail
   always_comb begin
@@ -164,6 +248,30 @@ module kac_rob
   assign wr_in_range = 32'(wr_i.slot) < Depth;
   assign wr_taken = taken[wr_i.slot[IdxW-1:0]];
   assign wr_complete = complete_q[wr_i.slot[IdxW-1:0]];
+
+`ifdef FORMAL
+  // The proof reads the register file model itself
+  for (genvar slot = 0; slot < Depth; slot++) begin : g_slot_view
+    assign slot_info[slot]   = info_mem[slot];
+    assign slot_result[slot] = result_mem[slot];
+  end
+`else
+  kac_rob_info_t [Depth-1:0] shadow_info_q;
+  kac_result_t   [Depth-1:0] shadow_result_q;
+
+  // Record every slot write beside the register files
+  always_ff @(posedge clk_i) begin
+    if (push) begin
+      shadow_info_q[tail_idx] <= alloc_info;
+    end
+    if (wr_i.valid) begin
+      shadow_result_q[wr_i.slot[IdxW-1:0]] <= wr_i.result;
+    end
+  end
+
+  assign slot_info   = shadow_info_q;
+  assign slot_result = shadow_result_q;
+`endif
 
   // Number every allocation and every return
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -246,8 +354,12 @@ module kac_rob
   `KAC_ASSERT(rob_count_max, count <= kac_rob_ptr_t'(Depth))
   `KAC_ASSERT(rob_valid_head_complete, res_valid_o |-> !empty && complete_q[head_idx])
   `KAC_ASSERT(rob_complete_taken, (complete_q & ~taken) == '0)
-  `KAC_ASSERT(rob_drain_head, !empty |-> drain_epoch_o == slot_epoch[head_idx])
+  `KAC_ASSERT(rob_drain_head, !empty |-> drain_epoch_o == slot_info[head_idx].epoch)
   `KAC_ASSERT(rob_drain_idle, empty |-> drain_epoch_o == commit_epoch_i)
+  `KAC_ASSERT(
+      rob_head_payload,
+      res_valid_o |-> res_tag_o == slot_info[head_idx].tag && res_o == slot_result[head_idx])
+  `KAC_ASSERT(rob_fetch_behind_cache, arrive_q |-> count >= kac_rob_ptr_t'(CacheDepth))
   `KAC_ASSERT_HANDSHAKE(rob_res, res_valid_o, res_ready_i, {res_tag_o, res_o})
 
   // Nothing lost or duplicated
@@ -261,14 +373,19 @@ module kac_rob
 
   `KAC_ASSERT_KNOWN(rob_res_valid_known, res_valid_o)
   `KAC_ASSERT_KNOWN(rob_slot_avail_known, slot_avail_o)
+  `KAC_ASSERT_KNOWN(rob_res_payload_known, res_valid_o ? {res_tag_o, res_o} : '0)
   `KAC_COVER(rob_full_cover, full && pop)
   `KAC_COVER(rob_out_of_order_cover, wr_i.valid && wr_i.slot[IdxW-1:0] != head_idx)
+  `KAC_COVER(rob_fetch_write_cover, fetch && wr_i.valid && wr_i.slot[IdxW-1:0] == fetch_idx)
 `endif
 
 `ifdef FORMAL
-  logic        res_prev_stall_q;
-  kac_tag_t    res_prev_tag_q;
-  kac_result_t res_prev_q;
+  kac_rob_idx_t next_idx;
+  logic         res_prev_stall_q;
+  kac_tag_t     res_prev_tag_q;
+  kac_result_t  res_prev_q;
+
+  assign next_idx = head_idx + 1'b1;
 
   // Previous cycle of the result bus
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -303,8 +420,11 @@ module kac_rob
       assert (count <= kac_rob_ptr_t'(Depth));
       assert (!res_valid_o || (!empty && complete_q[head_idx]));
       assert ((complete_q & ~taken) == '0);
-      assert (empty || drain_epoch_o == slot_epoch[head_idx]);
+      assert (empty || drain_epoch_o == slot_info[head_idx].epoch);
       assert (!empty || drain_epoch_o == commit_epoch_i);
+      assert (!res_valid_o || (res_tag_o == slot_info[head_idx].tag
+                               && res_o == slot_result[head_idx]));
+      assert (!arrive_q || count >= kac_rob_ptr_t'(CacheDepth));
       assert (!res_prev_stall_q || (res_valid_o && res_tag_o == res_prev_tag_q
                                     && res_o == res_prev_q));
       assert (alloc_seq_q - pop_seq_q == kac_rob_seq_t'(count));
@@ -316,11 +436,13 @@ module kac_rob
     end
   end
 
-  // Reach a full buffer, an out-of-order write and a watched return
+  // Reach a full buffer, an out-of-order write, a write to the slot being fetched and a
+  // watched return
   always @(posedge clk_i) begin
     if (rst_ni) begin
       cover (full && pop);
       cover (wr_i.valid && wr_i.slot[IdxW-1:0] != head_idx && !complete_q[head_idx]);
+      cover (fetch && wr_i.valid && wr_i.slot[IdxW-1:0] == fetch_idx);
       cover (watch_leaves && watch_slot_q == kac_rob_idx_t'(Depth - 1));
     end
   end
@@ -336,10 +458,30 @@ module kac_rob
           assert (slot_seq_q[slot] == pop_seq_q + kac_rob_seq_t'(offset));
         end
       end
+
+      // Cached slots match the register files, and an arriving read carries its slot
+      if (!empty) begin
+        assert (cache_info[head_idx[0]] == slot_info[head_idx]);
+        assert (!complete_q[head_idx] || cache_result[head_idx[0]] == slot_result[head_idx]);
+      end
+      if (count >= kac_rob_ptr_t'(CacheDepth)) begin
+        if (arrive_q) begin
+          assert (fetch_info == slot_info[next_idx]);
+          assert (!arrive_complete_q || complete_q[next_idx]);
+          assert (!arrive_complete_q || fetch_result == slot_result[next_idx]);
+          assert (arrive_complete_q || !complete_q[next_idx]
+                  || cache_result[next_idx[0]] == slot_result[next_idx]);
+        end else begin
+          assert (cache_info[next_idx[0]] == slot_info[next_idx]);
+          assert (!complete_q[next_idx] || cache_result[next_idx[0]] == slot_result[next_idx]);
+        end
+      end
+
       if (watch_q) begin
         assert (watch_slot_q == head_idx + watch_ahead_q[IdxW-1:0]);
-        assert (slot_tag[watch_slot_q] == watch_tag_q);
-        assert (slot_epoch[watch_slot_q] == watch_epoch_q);
+        assert (slot_info[watch_slot_q] == kac_rob_info_t
+'{tag: watch_tag_q, epoch: watch_epoch_q}
+        );
         assert (complete_q[watch_slot_q] == watch_written_q);
         assert (!watch_written_q || slot_result[watch_slot_q] == watch_result_q);
       end

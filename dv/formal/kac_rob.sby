@@ -1,8 +1,9 @@
 # Reorder buffer proof at eight slots, by k-induction
 
-# The slot storage sits behind clock gates, so the proof runs in multiclock mode from a global
+# The head cache sits behind clock gates, so the proof runs in multiclock mode from a global
 # clock. The harness is read by the Verilog front end because read_slang has no global clock.
-# Without the Depth override the same proof covers all 32 slots in about nine minutes.
+# Under FORMAL the reorder buffer replaces its two register files with an array model of the same
+# read timing, so the proof can name the stored slots.
 [options]
 mode prove
 depth 12
