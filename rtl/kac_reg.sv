@@ -423,9 +423,13 @@ module kac_reg
   assign rd_fire  = s_axi_arvalid_i && rd_ready;
   assign rd_addr  = decode(s_axi_araddr_i);
 
+  // Select the table with a one-hot AND-OR, which maps to fewer cells than an indexed mux
   always_comb begin
     kac_table_cfg_t cfg;
-    cfg = cfg_o[rd_addr.index];
+    cfg = '0;
+    for (int unsigned tbl = 0; tbl < NumTables; tbl++) begin
+      cfg = cfg | (cfg_o[tbl] & {$bits(kac_table_cfg_t) {rd_addr.index == 3'(tbl)}});
+    end
     rd_data = '0;
     case (rd_addr.sel)
       SelId:            rd_data = IdValue;
