@@ -20,182 +20,234 @@ module kac_bloom
 );
 
   localparam int unsigned Halves = 2;
-  localparam int unsigned OccW = $clog2(WindowDepth + 1);
-  localparam int unsigned GrpCountW = $clog2(NumProbes + 1);
-  localparam int unsigned LaneW = $clog2(NumProbes);
+  localparam int unsigned Lanes = NumProbes;
+  localparam int unsigned Rows = WindowDepth / NumProbes;
+  localparam int unsigned RowIdxW = $clog2(Rows);
+  localparam int unsigned RowCountW = $clog2(Rows + 1);
   localparam int unsigned BankLsb = FilterRowW + FilterBitW;
   localparam int unsigned HalfBit = FilterBankIdxW + FilterRowW;
 
-  typedef logic [WindowIdxW-1:0] slot_t;
-  typedef logic [WindowDepth-1:0] slot_vec_t;
+  typedef logic [RowIdxW-1:0] row_idx_t;
+  typedef logic [Rows-1:0] row_vec_t;
+  typedef logic [Lanes-1:0] lane_vec_t;
   typedef logic [FilterBankIdxW-1:0] bank_t;
-  typedef logic [FilterRowW-1:0] row_t;
+  typedef logic [FilterRowW-1:0] word_t;
   typedef logic [FilterBitW-1:0] bit_t;
 
-  // Stored part of a window entry
+  // Probe fields kept for the token
   typedef struct packed {
-    kac_ctx_t      ctx;
-    kac_key_type_e key_type;
-    kac_len_t      len;
-    kac_hash_t     k1;
-    kac_hash_t     k2;
-    logic          last;
-  } entry_t;
+    kac_len_t  len;
+    kac_hash_t k1;
+    kac_hash_t k2;
+  } probe_t;
 
-  // Window pointers and occupancy
-  slot_t head_q, head_d;
-  slot_t tail_q, tail_d;
-  logic [OccW-1:0] count_q, count_d;
+  // One window row holds one group, lane for lane
+  typedef struct packed {
+    kac_ctx_t           ctx;
+    kac_key_type_e      key_type;
+    logic               last;
+    lane_vec_t          present;
+    probe_t [Lanes-1:0] probe;
+  } row_t;
 
-  // Entry state, one bit per entry
-  slot_vec_t valid_q, valid_d;
-  slot_vec_t pos_q, pos_d;
-  slot_vec_t [Halves-1:0] need_q, need_d;
-  slot_vec_t [Halves-1:0] done_q, done_d;
+  // Row pointers and occupancy
+  row_idx_t head_q, head_d;
+  row_idx_t tail_q, tail_d;
+  logic [RowCountW-1:0] count_q, count_d;
+  lane_vec_t gone_q, gone_d;
 
-  // Entry storage
-  entry_t [WindowDepth-1:0] entry_q;
-  entry_t [WindowDepth-1:0] entry_d;
-  slot_vec_t write_en;
-  slot_vec_t write_valid;
-  slot_vec_t [Halves-1:0] granted;
-  slot_vec_t [Halves-1:0] returned;
-  slot_vec_t [Halves-1:0] cleared;
-  kac_hash_t [Halves-1:0][WindowDepth-1:0] index;
+  // Probe state per row and lane
+  lane_vec_t [Rows-1:0] pos_q, pos_d;
+  lane_vec_t [Halves-1:0][Rows-1:0] need_q, need_d;
+  lane_vec_t [Halves-1:0][Rows-1:0] flight_q;
+  lane_vec_t [Halves-1:0][Rows-1:0] granted;
+  lane_vec_t [Halves-1:0][Rows-1:0] missed;
+
+  // Row storage
+  row_t [Rows-1:0] row_q;
+  row_t row_in;
+  row_vec_t row_we;
+  kac_hash_t [Halves-1:0][Rows-1:0][Lanes-1:0] index;
 
   // Arbitration
-  slot_vec_t at_or_after_head;
-  slot_vec_t [WindowDepth-1:0] older;
-  slot_vec_t [Halves-1:0][FilterBanksPerHalf-1:0] request;
-  slot_vec_t [Halves-1:0][FilterBanksPerHalf-1:0] grant;
+  row_vec_t from_head;
+  lane_vec_t [Halves-1:0][FilterBanksPerHalf-1:0][Rows-1:0] request;
+  row_vec_t [Halves-1:0][FilterBanksPerHalf-1:0] row_request;
+  row_vec_t [Halves-1:0][FilterBanksPerHalf-1:0] row_grant;
+  lane_vec_t [Halves-1:0][FilterBanksPerHalf-1:0] lane_grant;
+  logic [Halves-1:0][FilterBanksPerHalf-1:0] window_any;
+  word_t [Halves-1:0][FilterBanksPerHalf-1:0] window_word;
+  bit_t [Halves-1:0][FilterBanksPerHalf-1:0] window_bit;
+  logic [Halves-1:0][FilterBanksPerHalf-1:0] entry_any;
+  word_t [Halves-1:0][FilterBanksPerHalf-1:0] entry_word;
+  bit_t [Halves-1:0][FilterBanksPerHalf-1:0] entry_bit;
+  lane_vec_t [Halves-1:0] entry_granted;
   logic [Halves-1:0][FilterBanksPerHalf-1:0] grant_any;
-  slot_t [Halves-1:0][FilterBanksPerHalf-1:0] grant_slot;
-  row_t [Halves-1:0][FilterBanksPerHalf-1:0] grant_row;
+  word_t [Halves-1:0][FilterBanksPerHalf-1:0] grant_word;
   bit_t [Halves-1:0][FilterBanksPerHalf-1:0] grant_bit;
   logic [Halves-1:0][FilterBanksPerHalf-1:0] commit_hit;
 
   // Filter banks and read return
   logic [Halves-1:0][FilterBanksPerHalf-1:0] ram_ce;
-  row_t [Halves-1:0][FilterBanksPerHalf-1:0] ram_addr;
+  word_t [Halves-1:0][FilterBanksPerHalf-1:0] ram_addr;
   logic [Halves-1:0][FilterBanksPerHalf-1:0][FilterWordW-1:0] ram_rdata;
-  logic [Halves-1:0][FilterBanksPerHalf-1:0] read_valid_q;
-  slot_t [Halves-1:0][FilterBanksPerHalf-1:0] read_slot_q;
   bit_t [Halves-1:0][FilterBanksPerHalf-1:0] read_bit_q;
   logic [Halves-1:0][FilterBanksPerHalf-1:0] read_hit;
 
-  // Group intake
+  // Group intake and retirement
   logic grp_fire;
-  logic [GrpCountW-1:0] grp_count;
-  logic [GrpCountW-1:0] grp_probes;
-  logic [OccW-1:0] free_slots;
+  row_t head_row;
+  lane_vec_t head_resolved;
+  lane_vec_t head_pos;
+  lane_vec_t head_last;
+  lane_vec_t retire_ok;
+  lane_vec_t retire_lane;
+  logic row_retire;
 
-  // Retirement
-  slot_t [NumProbes-1:0] retire_slot;
-  logic [NumProbes-1:0] retire_lane;
-  logic [GrpCountW-1:0] retire_count;
-  logic retire_run;
-  slot_vec_t retire;
-  slot_vec_t resolved;
-
-  // Count probes of the group, an empty last group still takes one entry
+  // Build the incoming row, an empty last group keeps lane 0 for its mark
   always_comb begin
-    grp_probes = '0;
-    for (int unsigned lane = 0; lane < NumProbes; lane++) begin
-      grp_probes = grp_probes + GrpCountW'(grp_i.probe[lane].valid);
+    row_in.ctx = grp_i.ctx;
+    row_in.key_type = grp_i.key_type;
+    row_in.last = grp_i.last;
+    for (int unsigned lane = 0; lane < Lanes; lane++) begin
+      row_in.present[lane]   = grp_i.probe[lane].valid;
+      row_in.probe[lane].len = grp_i.probe[lane].len;
+      row_in.probe[lane].k1  = grp_i.probe[lane].k1;
+      row_in.probe[lane].k2  = grp_i.probe[lane].k2;
     end
-    grp_count = (grp_probes == '0 && grp_i.last) ? GrpCountW'(1) : grp_probes;
+    row_in.present[0] = grp_i.probe[0].valid || grp_i.last;
   end
 
-  // Slots retiring in this cycle can take the group
-  assign free_slots = OccW'(WindowDepth) - count_q + OccW'(retire_count);
-  assign grp_ready_o = OccW'(grp_count) <= free_slots;
+  // A retiring head row makes room in the same cycle
+  assign grp_ready_o = (count_q != RowCountW'(Rows)) || row_retire;
   assign grp_fire = grp_valid_i && grp_ready_o;
 
-  // Place the group's probes at the tail
-  always_comb begin
-    for (int unsigned slot = 0; slot < WindowDepth; slot++) begin
-      slot_t offset;
-      kac_probe_t probe;
-      offset = slot_t'(slot) - tail_q;
-      probe = grp_i.probe[offset[LaneW-1:0]];
-      write_en[slot] = grp_fire && (32'(offset) < 32'(grp_count));
-      write_valid[slot] = probe.valid;
-      entry_d[slot].ctx = grp_i.ctx;
-      entry_d[slot].key_type = grp_i.key_type;
-      entry_d[slot].len = probe.valid ? probe.len : '0;
-      entry_d[slot].k1 = probe.valid ? probe.k1 : '0;
-      entry_d[slot].k2 = probe.valid ? probe.k2 : '0;
-      entry_d[slot].last = grp_i.last && (32'(offset) + 1 == 32'(grp_count));
-    end
-  end
+  // Store rows through per-row clock gates
+  for (genvar row = 0; row < Rows; row++) begin : g_row
+    logic row_clk;
+    row_t store_q;
 
-  // Store entries through per-entry clock gates
-  for (genvar slot = 0; slot < WindowDepth; slot++) begin : g_entry
-    logic entry_clk;
+    assign row_we[row] = grp_fire && (tail_q == row_idx_t'(row));
 
-    kac_clkgate u_entry_gate (
+    kac_clkgate u_row_gate (
         .clk_i(clk_i),
-        .en_i (write_en[slot]),
-        .clk_o(entry_clk)
+        .en_i (row_we[row]),
+        .clk_o(row_clk)
     );
 
-    entry_t store_q;
-
-    always_ff @(posedge entry_clk) begin
-      store_q <= entry_d[slot];
+    always_ff @(posedge row_clk) begin
+      store_q <= row_in;
     end
 
-    assign entry_q[slot] = store_q;
+    assign row_q[row] = store_q;
   end
 
-  // Split each stored index into its half
+  // Split each stored probe into its two indices
   always_comb begin
-    for (int unsigned slot = 0; slot < WindowDepth; slot++) begin
-      index[0][slot] = entry_q[slot].k1;
-      index[1][slot] = entry_q[slot].k2;
+    for (int unsigned row = 0; row < Rows; row++) begin
+      for (int unsigned lane = 0; lane < Lanes; lane++) begin
+        index[0][row][lane] = row_q[row].probe[lane].k1;
+        index[1][row][lane] = row_q[row].probe[lane].k2;
+      end
     end
   end
 
-  // Build the age order from the head pointer
+  // Grant each bank to its oldest requester, rows by age and lanes in order
   always_comb begin
-    for (int unsigned slot = 0; slot < WindowDepth; slot++) begin
-      at_or_after_head[slot] = slot_t'(slot) >= head_q;
+    for (int unsigned row = 0; row < Rows; row++) begin
+      from_head[row] = row_idx_t'(row) >= head_q;
     end
-    for (int unsigned slot = 0; slot < WindowDepth; slot++) begin
-      for (int unsigned other = 0; other < WindowDepth; other++) begin
-        if (at_or_after_head[slot]) begin
-          older[slot][other] = at_or_after_head[other] && (other < slot);
-        end else begin
-          older[slot][other] = at_or_after_head[other] || (other < slot);
+    for (int unsigned half = 0; half < Halves; half++) begin
+      for (int unsigned bank = 0; bank < FilterBanksPerHalf; bank++) begin
+        row_vec_t older_rows;
+        row_vec_t pick_rows;
+        lane_vec_t lane_request;
+        logic seen;
+
+        commit_hit[half][bank] = commit_i.valid && (commit_i.target == CommitFilter) &&
+            (commit_i.index[HalfBit] == half[0]) &&
+            (commit_i.index[FilterRowW+:FilterBankIdxW] == bank_t'(bank));
+
+        for (int unsigned row = 0; row < Rows; row++) begin
+          for (int unsigned lane = 0; lane < Lanes; lane++) begin
+            request[half][bank][row][lane] = need_q[half][row][lane] &&
+                (index[half][row][lane][BankLsb+:FilterBankIdxW] == bank_t'(bank));
+          end
+          row_request[half][bank][row] = |request[half][bank][row];
+        end
+
+        // Rows at or after the head are older than the wrapped ones
+        older_rows = row_request[half][bank] & from_head;
+        pick_rows = (|older_rows) ? older_rows : row_request[half][bank];
+        seen = commit_hit[half][bank];
+        for (int unsigned row = 0; row < Rows; row++) begin
+          row_grant[half][bank][row] = pick_rows[row] && !seen;
+          seen = seen || pick_rows[row];
+        end
+
+        lane_request = '0;
+        for (int unsigned row = 0; row < Rows; row++) begin
+          lane_request |= row_grant[half][bank][row] ? request[half][bank][row] : '0;
+        end
+        seen = 1'b0;
+        for (int unsigned lane = 0; lane < Lanes; lane++) begin
+          lane_grant[half][bank][lane] = lane_request[lane] && !seen;
+          seen = seen || lane_request[lane];
+        end
+        window_any[half][bank]  = |lane_request;
+
+        window_word[half][bank] = '0;
+        window_bit[half][bank]  = '0;
+        for (int unsigned row = 0; row < Rows; row++) begin
+          for (int unsigned lane = 0; lane < Lanes; lane++) begin
+            if (row_grant[half][bank][row] && lane_grant[half][bank][lane]) begin
+              window_word[half][bank] |= index[half][row][lane][FilterBitW+:FilterRowW];
+              window_bit[half][bank] |= index[half][row][lane][FilterBitW-1:0];
+            end
+          end
         end
       end
     end
   end
 
-  // Grant each bank to its oldest requester
+  // Let an entering group read the banks that the window leaves idle
   always_comb begin
+    entry_granted = '0;
     for (int unsigned half = 0; half < Halves; half++) begin
       for (int unsigned bank = 0; bank < FilterBanksPerHalf; bank++) begin
-        commit_hit[half][bank] = commit_i.valid && (commit_i.target == CommitFilter) &&
-            (commit_i.index[HalfBit] == half[0]) &&
-            (commit_i.index[FilterRowW+:FilterBankIdxW] == bank_t'(bank));
-        for (int unsigned slot = 0; slot < WindowDepth; slot++) begin
-          request[half][bank][slot] = valid_q[slot] && need_q[half][slot] &&
-              (index[half][slot][BankLsb+:FilterBankIdxW] == bank_t'(bank));
+        logic seen;
+        entry_any[half][bank] = 1'b0;
+        entry_word[half][bank] = '0;
+        entry_bit[half][bank] = '0;
+        seen = window_any[half][bank] || commit_hit[half][bank] || !grp_fire;
+        for (int unsigned lane = 0; lane < Lanes; lane++) begin
+          kac_hash_t probe_index;
+          logic entry_request;
+          probe_index = (half == 1) ? grp_i.probe[lane].k2 : grp_i.probe[lane].k1;
+          entry_request = grp_i.probe[lane].valid &&
+              (probe_index[BankLsb+:FilterBankIdxW] == bank_t'(bank));
+          if (entry_request && !seen) begin
+            entry_granted[half][lane] = 1'b1;
+            entry_any[half][bank] = 1'b1;
+            entry_word[half][bank] = probe_index[FilterBitW+:FilterRowW];
+            entry_bit[half][bank] = probe_index[FilterBitW-1:0];
+          end
+          seen = seen || entry_request;
         end
-        for (int unsigned slot = 0; slot < WindowDepth; slot++) begin
-          grant[half][bank][slot] = request[half][bank][slot] &&
-              !(|(request[half][bank] & older[slot])) && !commit_hit[half][bank];
-        end
-        grant_any[half][bank]  = |grant[half][bank];
-        grant_slot[half][bank] = '0;
-        grant_row[half][bank]  = '0;
-        grant_bit[half][bank]  = '0;
-        for (int unsigned slot = 0; slot < WindowDepth; slot++) begin
-          grant_slot[half][bank] |= grant[half][bank][slot] ? slot_t'(slot) : '0;
-          grant_row[half][bank] |= grant[half][bank][slot] ?
-              index[half][slot][FilterBitW+:FilterRowW] : '0;
-          grant_bit[half][bank] |= grant[half][bank][slot] ? index[half][slot][FilterBitW-1:0] : '0;
+      end
+    end
+    grant_any  = window_any | entry_any;
+    grant_word = window_word | entry_word;
+    grant_bit  = window_bit | entry_bit;
+  end
+
+  // Clear the need of every granted probe
+  always_comb begin
+    for (int unsigned half = 0; half < Halves; half++) begin
+      for (int unsigned row = 0; row < Rows; row++) begin
+        granted[half][row] = row_we[row] ? entry_granted[half] : '0;
+        for (int unsigned bank = 0; bank < FilterBanksPerHalf; bank++) begin
+          granted[half][row] |= row_grant[half][bank][row] ? lane_grant[half][bank] : '0;
         end
       end
     end
@@ -206,7 +258,7 @@ module kac_bloom
     for (genvar bank = 0; bank < FilterBanksPerHalf; bank++) begin : g_bank
       assign ram_ce[half][bank] = grant_any[half][bank] || commit_hit[half][bank];
       assign ram_addr[half][bank] = commit_hit[half][bank] ?
-          commit_i.index[FilterRowW-1:0] : grant_row[half][bank];
+          commit_i.index[FilterRowW-1:0] : grant_word[half][bank];
 
       kac_ram_sp #(
           .Depth(FilterBankWords),
@@ -219,119 +271,112 @@ module kac_bloom
           .wdata_i(commit_i.data[FilterWordW-1:0]),
           .rdata_o(ram_rdata[half][bank])
       );
+
+      always_ff @(posedge clk_i) begin
+        read_bit_q[half][bank] <= grant_bit[half][bank];
+      end
+
+      assign read_hit[half][bank] = ram_rdata[half][bank][read_bit_q[half][bank]];
     end
   end
 
-  // Remember which entry and bit each bank read
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      read_valid_q <= '0;
-    end else begin
-      read_valid_q <= grant_any;
-    end
-  end
-
-  always_ff @(posedge clk_i) begin
-    read_slot_q <= grant_slot;
-    read_bit_q  <= grant_bit;
-  end
-
-  // Select the probed bit and return it to its entry
+  // Return each read to the probe granted in the previous cycle
   always_comb begin
-    granted  = '0;
-    returned = '0;
-    cleared  = '0;
     for (int unsigned half = 0; half < Halves; half++) begin
-      for (int unsigned bank = 0; bank < FilterBanksPerHalf; bank++) begin
-        read_hit[half][bank] = ram_rdata[half][bank][read_bit_q[half][bank]];
-        granted[half] |= grant[half][bank];
-        for (int unsigned slot = 0; slot < WindowDepth; slot++) begin
-          if (read_valid_q[half][bank] && (read_slot_q[half][bank] == slot_t'(slot))) begin
-            returned[half][slot] = 1'b1;
-            cleared[half][slot]  = !read_hit[half][bank];
-          end
+      for (int unsigned row = 0; row < Rows; row++) begin
+        for (int unsigned lane = 0; lane < Lanes; lane++) begin
+          bank_t bank;
+          bank = index[half][row][lane][BankLsb+:FilterBankIdxW];
+          missed[half][row][lane] = flight_q[half][row][lane] && !read_hit[half][bank];
         end
       end
     end
   end
 
-  // Retire resolved entries from the head in order
+  // Retire the head row lane by lane in the cycle its last read returns
   always_comb begin
-    for (int unsigned slot = 0; slot < WindowDepth; slot++) begin
-      resolved[slot] = valid_q[slot] && done_q[0][slot] && done_q[1][slot];
+    logic run;
+    head_row = row_q[head_q];
+    run = token_ready_i && (count_q != '0);
+    for (int unsigned lane = 0; lane < Lanes; lane++) begin
+      head_resolved[lane] = !need_q[0][head_q][lane] && !need_q[1][head_q][lane];
+      head_pos[lane] = pos_q[head_q][lane] && !missed[0][head_q][lane] && !missed[1][head_q][lane];
+      head_last[lane] = head_row.last && head_row.present[lane] &&
+          ((lane == Lanes - 1) || !head_row.present[(lane+1)%Lanes]);
+      run = run && (head_resolved[lane] || !head_row.present[lane] || gone_q[lane]);
+      retire_ok[lane] = run;
+      retire_lane[lane] = run && head_row.present[lane] && !gone_q[lane];
     end
-    retire = '0;
-    retire_count = '0;
-    retire_run = token_ready_i;
-    for (int unsigned lane = 0; lane < NumProbes; lane++) begin
-      retire_slot[lane] = head_q + slot_t'(lane);
-      retire_run = retire_run && resolved[retire_slot[lane]];
-      retire_lane[lane] = retire_run;
-      retire[retire_slot[lane]] |= retire_run;
-      retire_count = retire_count + GrpCountW'(retire_run);
-    end
+    row_retire = retire_ok[Lanes-1];
   end
 
   // Pass positive and last probes, drop the rest
   always_comb begin
-    for (int unsigned lane = 0; lane < NumProbes; lane++) begin
-      entry_t entry;
-      entry = entry_q[retire_slot[lane]];
-      token_o[lane].valid = retire_lane[lane] && (pos_q[retire_slot[lane]] || entry.last);
-      token_o[lane].ctx = entry.ctx;
-      token_o[lane].key_type = entry.key_type;
-      token_o[lane].len = entry.len;
-      token_o[lane].k1 = entry.k1;
-      token_o[lane].k2 = entry.k2;
-      token_o[lane].positive = pos_q[retire_slot[lane]];
-      token_o[lane].last = entry.last;
+    for (int unsigned lane = 0; lane < Lanes; lane++) begin
+      token_o[lane].valid = retire_lane[lane] && (head_pos[lane] || head_last[lane]);
+      token_o[lane].ctx = head_row.ctx;
+      token_o[lane].key_type = head_row.key_type;
+      token_o[lane].len = head_row.probe[lane].len;
+      token_o[lane].k1 = head_row.probe[lane].k1;
+      token_o[lane].k2 = head_row.probe[lane].k2;
+      token_o[lane].positive = head_pos[lane];
+      token_o[lane].last = head_last[lane];
     end
   end
 
-  // Update entry state
+  // Update probe state
   always_comb begin
-    for (int unsigned slot = 0; slot < WindowDepth; slot++) begin
-      valid_d[slot] = (valid_q[slot] && !retire[slot]) || write_en[slot];
-      if (write_en[slot]) begin
-        pos_d[slot] = write_valid[slot];
-        for (int unsigned half = 0; half < Halves; half++) begin
-          need_d[half][slot] = write_valid[slot];
-          done_d[half][slot] = !write_valid[slot];
+    for (int unsigned row = 0; row < Rows; row++) begin
+      if (row_we[row]) begin
+        for (int unsigned lane = 0; lane < Lanes; lane++) begin
+          pos_d[row][lane] = grp_i.probe[lane].valid;
+          for (int unsigned half = 0; half < Halves; half++) begin
+            need_d[half][row][lane] = grp_i.probe[lane].valid && !entry_granted[half][lane];
+          end
         end
       end else begin
-        pos_d[slot] = pos_q[slot] && !cleared[0][slot] && !cleared[1][slot];
+        pos_d[row] = pos_q[row] & ~missed[0][row] & ~missed[1][row];
         for (int unsigned half = 0; half < Halves; half++) begin
-          need_d[half][slot] = need_q[half][slot] && !granted[half][slot];
-          done_d[half][slot] = done_q[half][slot] || returned[half][slot];
+          need_d[half][row] = need_q[half][row] & ~granted[half][row];
         end
       end
     end
   end
 
-  // Advance the window pointers
+  // Advance the row pointers
   always_comb begin
-    head_d  = head_q + slot_t'(retire_count);
-    tail_d  = tail_q + (grp_fire ? slot_t'(grp_count) : '0);
-    count_d = count_q + (grp_fire ? OccW'(grp_count) : '0) - OccW'(retire_count);
+    head_d  = head_q;
+    tail_d  = tail_q;
+    count_d = count_q;
+    gone_d  = gone_q | retire_lane;
+    if (row_retire) begin
+      head_d  = (head_q == row_idx_t'(Rows - 1)) ? '0 : head_q + 1'b1;
+      count_d = count_d - 1'b1;
+      gone_d  = '0;
+    end
+    if (grp_fire) begin
+      tail_d  = (tail_q == row_idx_t'(Rows - 1)) ? '0 : tail_q + 1'b1;
+      count_d = count_d + 1'b1;
+    end
   end
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      head_q  <= '0;
-      tail_q  <= '0;
-      count_q <= '0;
-      valid_q <= '0;
-      pos_q   <= '0;
-      need_q  <= '0;
-      done_q  <= '0;
+      head_q   <= '0;
+      tail_q   <= '0;
+      count_q  <= '0;
+      gone_q   <= '0;
+      pos_q    <= '0;
+      need_q   <= '0;
+      flight_q <= '0;
     end else begin
-      head_q  <= head_d;
-      tail_q  <= tail_d;
-      count_q <= count_d;
-      valid_q <= valid_d;
-      pos_q   <= pos_d;
-      need_q  <= need_d;
-      done_q  <= done_d;
+      head_q   <= head_d;
+      tail_q   <= tail_d;
+      count_q  <= count_d;
+      gone_q   <= gone_d;
+      pos_q    <= pos_d;
+      need_q   <= need_d;
+      flight_q <= granted;
     end
   end
 
@@ -339,27 +384,33 @@ module kac_bloom
   `include "kac_assert.svh"
 
 `ifndef SYNTHESIS
-  slot_vec_t occupied;
+  row_vec_t occupied;
   logic [NumProbes-1:0] probe_valid;
   logic [31:0] seq_in_q;
   logic [31:0] seq_out_q;
-  logic [31:0] entry_seq_q[WindowDepth];
-  logic [31:0] retire_seq[NumProbes];
+  logic [31:0] row_seq_q[Rows];
+  logic [31:0] retire_seq[Lanes];
+  logic [2:0] retire_count;
+  logic [2:0] grp_count;
 
-  // Expected occupied slots from head and count
+  // Expected occupied rows from head and count
   always_comb begin
-    for (int unsigned slot = 0; slot < WindowDepth; slot++) begin
-      slot_t age;
-      age = slot_t'(slot) - head_q;
-      occupied[slot] = OccW'(age) < count_q;
+    for (int unsigned row = 0; row < Rows; row++) begin
+      int unsigned age;
+      age = (row + Rows - int'(head_q)) % Rows;
+      occupied[row] = age < int'(count_q);
     end
+    retire_count = '0;
+    grp_count = '0;
     for (int unsigned lane = 0; lane < NumProbes; lane++) begin
       probe_valid[lane] = grp_i.probe[lane].valid;
-      retire_seq[lane]  = entry_seq_q[retire_slot[lane]];
+      retire_seq[lane]  = row_seq_q[head_q] + lane;
+      retire_count += 3'(retire_lane[lane]);
+      grp_count += 3'(row_in.present[lane]);
     end
   end
 
-  // Number entries as they enter and leave
+  // Number probes as they enter and leave
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       seq_in_q  <= '0;
@@ -371,11 +422,9 @@ module kac_bloom
   end
 
   always_ff @(posedge clk_i) begin
-    for (int unsigned slot = 0; slot < WindowDepth; slot++) begin
-      slot_t offset;
-      offset = slot_t'(slot) - tail_q;
-      if (write_en[slot]) begin
-        entry_seq_q[slot] <= seq_in_q + 32'(offset);
+    for (int unsigned row = 0; row < Rows; row++) begin
+      if (row_we[row]) begin
+        row_seq_q[row] <= seq_in_q;
       end
     end
   end
@@ -388,16 +437,32 @@ module kac_bloom
       commit_index_range,
       commit_i.valid && (commit_i.target == CommitFilter) |-> 32'(commit_i.index) < FilterWords)
 
-  // Occupancy and in-order storage
-  `KAC_ASSERT(window_count_bound, count_q <= OccW'(WindowDepth))
-  `KAC_ASSERT(window_count_matches, count_q == OccW'($countones(valid_q)))
-  `KAC_ASSERT(window_contiguous, valid_q == occupied)
-  `KAC_ASSERT(write_to_free_slot, (write_en & valid_q & ~retire) == '0)
-  `KAC_ASSERT(seq_balance, seq_in_q - seq_out_q == 32'(count_q))
+  // Occupancy
+  `KAC_ASSERT(window_rows, Rows * NumProbes == WindowDepth)
+  `KAC_ASSERT(window_count_bound, count_q <= RowCountW'(Rows))
+  `KAC_ASSERT(window_count_pointers,
+              ((count_q == RowCountW'(Rows)) || (count_q == '0)) == (head_q == tail_q))
+  for (genvar row = 0; row < Rows; row++) begin : g_row_check
+    `KAC_ASSERT(free_row_clear,
+                !occupied[row] |->
+                need_q[0][row] == '0 && need_q[1][row] == '0 && flight_q[0][row] == '0 &&
+                flight_q[1][row] == '0)
+    `KAC_ASSERT(grant_needed,
+                !row_we[row] |->
+                (granted[0][row] & ~need_q[0][row]) == '0 && (granted[1][row] & ~need_q[1][row]) == '0)
+    `KAC_ASSERT(write_to_free_row,
+                row_we[row] |-> !occupied[row] || (row_retire && row_idx_t'(row) == head_q))
+  end
+  `KAC_ASSERT(
+      seq_balance,
+      seq_in_q - seq_out_q >= 32'(count_q) && seq_in_q - seq_out_q <= 32'(count_q) * NumProbes)
 
   // Retirement exactly once and in issue order
   for (genvar lane = 0; lane < NumProbes; lane++) begin : g_lane_check
-    `KAC_ASSERT(retire_in_order, retire_lane[lane] |-> retire_seq[lane] == seq_out_q + lane)
+    `KAC_ASSERT(retire_in_order,
+                retire_lane[lane] |-> retire_seq[lane] == seq_out_q + 32'($countones(
+                    retire_lane & lane_vec_t'((1 << lane) - 1)
+                )))
     `KAC_ASSERT(token_needs_ready, token_o[lane].valid |-> token_ready_i)
     `KAC_ASSERT(token_known, token_o[lane].valid |-> !$isunknown(token_o[lane]))
   end
@@ -405,19 +470,16 @@ module kac_bloom
   // Bank reads
   for (genvar half = 0; half < Halves; half++) begin : g_half_check
     for (genvar bank = 0; bank < FilterBanksPerHalf; bank++) begin : g_bank_check
-      `KAC_ASSERT(one_grant_per_bank, $onehot0(grant[half][bank]))
+      `KAC_ASSERT(one_row_per_bank, $onehot0(row_grant[half][bank]))
+      `KAC_ASSERT(one_lane_per_bank, $onehot0(lane_grant[half][bank]))
       `KAC_ASSERT(no_read_in_commit_cycle, commit_hit[half][bank] |-> !grant_any[half][bank])
-      `KAC_ASSERT(grant_needed, (grant[half][bank] & ~need_q[half]) == '0)
-      `KAC_ASSERT(read_returns_to_valid_entry,
-                  read_valid_q[half][bank] |-> valid_q[read_slot_q[half][bank]] &&
-                      !done_q[half][read_slot_q[half][bank]])
-    end
 
-    // Oldest entry always wins the bank it needs
-    `KAC_ASSERT(oldest_wins,
-                valid_q[head_q] && need_q[half][head_q] &&
-                    !commit_hit[half][index[half][head_q][BankLsb+:FilterBankIdxW]] |->
-                    grant[half][index[half][head_q][BankLsb+:FilterBankIdxW]][head_q])
+      // Oldest row always wins the bank it needs
+      `KAC_ASSERT(oldest_wins,
+                  row_request[half][bank][head_q] && !commit_hit[half][bank] |->
+                  row_grant[half][bank][head_q])
+    end
+    `KAC_ASSERT(flight_not_needed, (flight_q[half] & need_q[half]) == '0)
   end
 `endif
 

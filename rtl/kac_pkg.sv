@@ -41,7 +41,6 @@ package kac_pkg;
   localparam int unsigned FilterRowW = $clog2(FilterBankWords);
   localparam int unsigned FilterBitW = $clog2(FilterWordW);
   localparam int unsigned WindowDepth = 16;
-  localparam int unsigned WindowIdxW = $clog2(WindowDepth);
 
   // Root table
   localparam int unsigned RootDepth = 4096;
