@@ -26,13 +26,13 @@ Units
      - Table settings, staging words, commit epoch, counters
      - AXI4-Lite slave. Drives the commit bus and counts returned results
    * - ``kac_keyq``
-     - 16 contexts with key and table ID, free list, admission FIFO
+     - 16 contexts, free list, admission FIFO, key store in three register files
      - Accepts a key when a context and a result slot are free, broadcasts the allocation, serves key reads to the hash unit and both compare lanes
    * - ``kac_hash``
      - Length walker, four CRC-32 units
      - Takes contexts in admission order and sends the four longest remaining enabled lengths of the current context per cycle as one probe group
    * - ``kac_bloom``
-     - Eight 32 x 32 filter banks, a 16-probe window
+     - Eight 32 x 32 filter banks, a window of four probe groups
      - Grants pending probes oldest first, one per bank per cycle and independently per half, replays the rest, and retires resolved probes in issue order, up to four per cycle
    * - ``kac_root``
      - Root table, positive FIFO, one visited set
@@ -47,7 +47,7 @@ Units
      - 32 result slots with tag, epoch and result
      - Allocates slots in key order, stores results out of order and returns them in order. Drives the drain epoch
 
-Shared definitions are in ``kac_pkg``: widths, the key, node, root and settings layouts, and one packed struct for each interface below. Assertion macros are in ``kac_assert.svh``. RAMs are instantiated through ``kac_ram_sp`` and clock gates through ``kac_clkgate``.
+Shared definitions are in ``kac_pkg``: widths, the key, node, root and settings layouts, and one packed struct for each interface below. Assertion macros are in ``kac_assert.svh``. RAMs are instantiated through ``kac_ram_sp`` and ``kac_rf_1r1w``, and clock gates through ``kac_clkgate``.
 
 Interfaces between units
 ------------------------
@@ -81,10 +81,10 @@ Every struct carries a ``valid`` bit or travels with a valid/ready pair. A strob
      - Valid/ready FIFO of accepted contexts in admission order
    * - ``hash_key_ctx`` to ``hash_key_src``
      - hash, keyq
-     - Combinational read of a context's source address
+     - Read of a context's source address. The data follow the address by one cycle
    * - ``lane_key_ctx`` to ``lane_key``, ``lane_key_table``
-     - match, keyq
-     - Two combinational key reads, one per compare lane
+     - walk, keyq, match
+     - Two key reads, one per compare lane. The walk names each lane's context in the issue cycle, and the key reaches kac_match in the next cycle together with the node word
    * - ``grp`` (``kac_probe_grp_t``)
      - hash, bloom
      - Valid/ready. Up to four probes of one context, longest first in ``probe[0]``, with ``last`` set on the context's last group. A context with no enabled length sends one group with no valid probe and ``last`` set
@@ -121,11 +121,11 @@ For a priority word, ``stop`` means the trie ends: the word matched, or its ID i
 Front end
 ---------
 
-``kac_keyq`` keeps a free list of contexts and accepts a key when a context is free and ``slot_avail`` is high. It stores the key and table ID in a clock-gated key store and latches the table's key type, bound and default action into the ``alloc`` broadcast. A context returns to the free list on ``done``.
+``kac_keyq`` keeps a free list of contexts and accepts a key when a context is free and ``slot_avail`` is high. It writes the key into three 1R1W register files, one per reader, each holding only the fields its reader uses: the source address for the hash unit, the whole key and table ID for lane 0, and the IPv4 fields and table ID for lane 1. Register files read synchronously, so every reader names its context one cycle ahead. The key type, bound and default action of the table are latched into the ``alloc`` broadcast. A context returns to the free list on ``done``.
 
-``kac_hash`` takes one context at a time from the admission FIFO, reads its source address and samples its table's length vector once. Each cycle it selects the four highest enabled lengths, W down to 1, that it has not yet sent, masks the source address to each length and computes four CRC-32 values in parallel. The CRC is an XOR network written as an unrolled byte-serial loop. A new context starts in the cycle after the previous context's last group, so groups of one context are contiguous.
+``kac_hash`` takes one context at a time from the admission FIFO, reads its source address and samples its table's length vector once. Each cycle it selects the four highest enabled lengths, W down to 1, that it has not yet sent, masks the source address to each length and computes four CRC-32 values in parallel. Each probe has one CRC network for both key types. An IPv4 address is placed in the low 32 bits of a 128-bit field with its length raised by 96, and the difference that the table byte and the shorter message make is a constant per table and key type, added from a 16-entry table computed at elaboration. Only the 24 CRC bits that form k1 and k2 are built. A new context starts in the cycle after the previous context's last group, so groups of one context are contiguous.
 
-``kac_bloom`` enters a group into its 16-probe window when there is room for all of its probes. Each filter bank serves one read per cycle, and each half arbitrates independently: for each bank, the oldest entry whose index still needs that bank wins. A probe is resolved when both of its bits have been read. Resolved probes retire from the head in issue order, up to four per cycle, and retirement pauses while ``token_ready`` is low. A filter commit takes its bank in that cycle, and that bank's grant waits. The oldest entry always wins its banks, so it resolves within two cycles of reaching the head.
+``kac_bloom`` holds up to four probe groups, one group per window row, so groups enter and tokens leave without shifting lanes. Each filter bank serves one read per cycle, and each half arbitrates independently: for each bank, the oldest probe (oldest row, then lowest lane) that still needs that bank wins, and a group being accepted may take a bank that the window leaves idle in that cycle. A probe is resolved when both of its bits have been read. The head row retires its probes in order in the cycle the data of its last read return, and retirement pauses while ``token_ready`` is low. A filter commit takes its bank in that cycle, and that bank's grant waits. The oldest probe always wins its banks, so the head row resolves within two cycles of reaching the head. The window sustains about 3.1 probes per cycle at full groups, measured by the filter unit testbench.
 
 ``kac_root`` pops one token per cycle. A positive token looks up its k1 in the visited set, where the set is cleared after each context's last token. A repeated k1 is dropped. Otherwise the k1 is recorded while the set has room, and the root entry is read. In the next cycle the entry is checked: a parity error sends an abort, and an invalid entry, a key-type mismatch or a threshold not below ``best`` drops the trie. The rest go to the walk as ``trie``. The last token of a context sends ``last``, after all of its positives. A root commit takes the RAM in its cycle, and the read waits one cycle.
 
@@ -168,13 +168,13 @@ Memories
      - 8 x 32 x 32
      - Single-port RAM macros
    * - Key store
-     - 16 x 299
-     - Clock-gated flops, three read ports
+     - 16 x 299, in three copies narrowed to their readers
+     - 1R1W register-file macros through ``kac_rf_1r1w``
    * - Result slots, trie-queue pool, probe window, visited set
      - Small
      - Clock-gated flops
 
-Every RAM performs one read or one write per cycle. Read data appear in the cycle after the read.
+Every single-port RAM performs one read or one write per cycle, and a register file one read and one write. Read data appear in the cycle after the read.
 
 Reset
 -----
