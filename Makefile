@@ -13,7 +13,6 @@ FLOW_HOME ?= /opt/orfs/flow
 
 # Design sources
 RTL_F := rtl/kac.f
-RTL_SV := $(filter %.sv,$(shell cat $(RTL_F) 2>/dev/null))
 MACRO_SV := rtl/kac_ram_macro.sv
 MODELS := $(sort $(wildcard syn/models/*.v))
 WAIVERS := syn/lint_waivers.vlt
@@ -157,6 +156,7 @@ cases: $(BUILD)/cases/.done
 
 $(BUILD)/cases/.done: $(wildcard dv/scripts/*.py) $(wildcard dv/tests/cases/*/*)
 	@echo "generate cases"
+	@mkdir -p $(@D)
 	@rm -f $@
 	@python3 dv/scripts/kac_cases.py --out $(BUILD)/cases > $(BUILD)/cases.log 2>&1 \
 	  && touch $@ || echo "case generation failed, see $(BUILD)/cases.log"
