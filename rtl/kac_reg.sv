@@ -263,11 +263,14 @@ module kac_reg
   // when the reset was already low at power-up and never had a falling edge
   assign gate_reset = !rst_ni;
 
+  // Hold reset registers inverted, because the resettable ASAP7 flop only has an inverted
+  // output, which then drives the settings and staging outputs without an inverter per bit
+
   // Staging words
   for (genvar word = 0; word < StageWords; word++) begin : g_stage
     logic                stage_en;
     logic                stage_clk;
-    logic [AxiDataW-1:0] stage_q;
+    logic [AxiDataW-1:0] stage_inverted_q;
 
     assign stage_en = (wr_fire && wr_addr.sel == SelStage && wr_addr.index == 3'(unsigned'(word)))
                       || gate_reset;
@@ -280,28 +283,28 @@ module kac_reg
 
     always_ff @(posedge stage_clk or negedge rst_ni) begin
       if (!rst_ni) begin
-        stage_q <= '0;
+        stage_inverted_q <= '1;
       end else begin
-        stage_q <= s_axi_wdata_i;
+        stage_inverted_q <= ~s_axi_wdata_i;
       end
     end
 
-    assign stage[word] = stage_q;
+    assign stage[word] = ~stage_inverted_q;
   end
 
   // Table settings, one clock gate per register
   for (genvar tbl = 0; tbl < NumTables; tbl++) begin : g_table
-    logic                              table_en;
-    logic                              bound_clk;
-    logic                              action_clk;
-    logic                              wild_clk;
-    kac_key_type_e                     key_type_q;
-    kac_bound_t                        bound_q;
-    kac_action_t                       action_q;
-    kac_wild_t                         wild_q;
-    logic          [     AxiDataW-1:1] len_low;
-    logic          [MaxLen-1:AxiDataW] len_mid;
-    logic                              len_top_q;
+    logic                            table_en;
+    logic                            bound_clk;
+    logic                            action_clk;
+    logic                            wild_clk;
+    logic                            key_type_inverted_q;
+    kac_bound_t                      bound_inverted_q;
+    kac_action_t                     action_inverted_q;
+    kac_wild_t                       wild_inverted_q;
+    logic        [     AxiDataW-1:1] len_low;
+    logic        [MaxLen-1:AxiDataW] len_mid;
+    logic                            len_top_inverted_q;
 
     assign table_en = wr_fire && wr_addr.index == 3'(unsigned'(tbl));
 
@@ -325,33 +328,33 @@ module kac_reg
 
     always_ff @(posedge clk_i or negedge rst_ni) begin
       if (!rst_ni) begin
-        key_type_q <= KeyIpv4;
+        key_type_inverted_q <= ~KeyIpv4;
       end else if (table_en && wr_addr.sel == SelKeyType) begin
-        key_type_q <= kac_key_type_e'(s_axi_wdata_i[0]);
+        key_type_inverted_q <= ~s_axi_wdata_i[0];
       end
     end
 
     always_ff @(posedge bound_clk or negedge rst_ni) begin
       if (!rst_ni) begin
-        bound_q <= '0;
+        bound_inverted_q <= '1;
       end else begin
-        bound_q <= s_axi_wdata_i[BoundW-1:0];
+        bound_inverted_q <= ~s_axi_wdata_i[BoundW-1:0];
       end
     end
 
     always_ff @(posedge action_clk or negedge rst_ni) begin
       if (!rst_ni) begin
-        action_q <= '0;
+        action_inverted_q <= '1;
       end else begin
-        action_q <= s_axi_wdata_i[ActionW-1:0];
+        action_inverted_q <= ~s_axi_wdata_i[ActionW-1:0];
       end
     end
 
     always_ff @(posedge wild_clk or negedge rst_ni) begin
       if (!rst_ni) begin
-        wild_q <= '0;
+        wild_inverted_q <= '1;
       end else begin
-        wild_q <= word_to_wild(s_axi_wdata_i);
+        wild_inverted_q <= kac_wild_t'(~word_to_wild(s_axi_wdata_i));
       end
     end
 
@@ -361,7 +364,7 @@ module kac_reg
       localparam int unsigned High = group * AxiDataW + AxiDataW - 1;
 
       logic            len_clk;
-      logic [High:Low] len_q;
+      logic [High:Low] len_inverted_q;
 
       kac_clkgate u_len_gate (
           .clk_i(clk_i),
@@ -372,34 +375,34 @@ module kac_reg
 
       always_ff @(posedge len_clk or negedge rst_ni) begin
         if (!rst_ni) begin
-          len_q <= '0;
+          len_inverted_q <= '1;
         end else begin
-          len_q <= s_axi_wdata_i[AxiDataW-1:Low-group*AxiDataW];
+          len_inverted_q <= ~s_axi_wdata_i[AxiDataW-1:Low-group*AxiDataW];
         end
       end
 
       if (group == 0) begin : g_low
-        assign len_low = len_q;
+        assign len_low = ~len_inverted_q;
       end else begin : g_mid
-        assign len_mid[High:Low] = len_q;
+        assign len_mid[High:Low] = ~len_inverted_q;
       end
     end
 
     // Length 128 is the only bit of LENGTH4
     always_ff @(posedge clk_i or negedge rst_ni) begin
       if (!rst_ni) begin
-        len_top_q <= 1'b0;
+        len_top_inverted_q <= 1'b1;
       end else if (table_en && wr_addr.sel == SelLength && wr_addr.length == 3'(LengthGroups)) begin
-        len_top_q <= s_axi_wdata_i[0];
+        len_top_inverted_q <= ~s_axi_wdata_i[0];
       end
     end
 
     assign cfg_o[tbl] = '{
-            key_type: key_type_q,
-            len_vec: {len_top_q, len_mid, len_low},
-            wild: wild_q,
-            default_action: action_q,
-            bound: bound_q
+            key_type: kac_key_type_e'(~key_type_inverted_q),
+            len_vec: {~len_top_inverted_q, len_mid, len_low},
+            wild: kac_wild_t'(~wild_inverted_q),
+            default_action: ~action_inverted_q,
+            bound: ~bound_inverted_q
         };
   end
 
