@@ -89,7 +89,8 @@ module kac_rob
   assign res_o = cache_result[head_idx[0]];
   assign drain_epoch_o = empty ? commit_epoch_i : cache_info[head_idx[0]].epoch;
 
-  // Slots after the second wait in the register files and move up one per pop
+  // Slots after the second wait in the register files. A pop reads slot head + 2, which reaches
+  // the cache in the next cycle as the second slot, so the head is always cached.
   assign bypass = push && (count - kac_rob_ptr_t'(pop) < kac_rob_ptr_t'(CacheDepth));
   assign fetch = pop && (count > kac_rob_ptr_t'(CacheDepth));
   assign fetch_idx = head_idx + kac_rob_idx_t'(CacheDepth);
