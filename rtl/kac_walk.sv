@@ -35,8 +35,6 @@ module kac_walk
 `endif
 
   localparam int unsigned NumLanes = 2;
-  localparam int unsigned NumPorts = NumLanes + 1;
-  localparam int unsigned IdlePort = NumLanes;
   localparam int unsigned BankIdxW = (NodeWords > 1) ? $clog2(NodeWords) : 1;
 
   typedef enum logic [2:0] {
@@ -109,6 +107,8 @@ module kac_walk
   ctx_walk_t [NumCtx-1:0] walk;
   ctx_walk_t [NumCtx-1:0] walk_d;
   logic [NumCtx-1:0] walk_we;
+  logic [NumCtx-1:0] child_we;
+  logic [NumCtx-1:0] lane_step;
   kac_bound_t [NumCtx-1:0] budget;
   kac_bound_t [NumCtx-1:0] budget_d;
   logic [NumCtx-1:0] budget_we;
@@ -122,35 +122,43 @@ module kac_walk
   logic [1:0][NumCtx-1:0] grant;
   logic grant_ipv6;
   logic [NumCtx-1:0] issued;
-  logic [NumCtx-1:0] start_req;
-  logic [NumCtx-1:0] start_sel;
   logic [NumCtx-1:0] finish_req;
   logic [NumCtx-1:0] finish_sel;
 
   // Lane decisions
   kac_lane_req_t [NumLanes-1:0] lane_req_d;
   kac_lane_req_t [NumLanes-1:0] lane_req_q;
+  ctx_walk_t [NumLanes-1:0] issue_walk;
+  ctx_walk_t [NumLanes-1:0] read_walk_q;
+  ctx_walk_t [NumLanes-1:0] resp_walk_q;
   logic [NumLanes-1:0] trie_end;
   ctx_walk_t [NumLanes-1:0] lane_next;
+  logic [NumLanes-1:0][NumCtx-1:0] lane_hit;
 
-  // Trie start ports, one per lane and one for idle contexts
-  kac_ctx_t [NumPorts-1:0] port_ctx;
-  logic [NumPorts-1:0] port_on;
-  kac_best_t [NumPorts-1:0] port_best;
-  logic [NumPorts-1:0] port_pop;
-  logic [NumPorts-1:0] port_bypass;
-  logic [NumPorts-1:0] port_wild;
-  kac_ptr_t [NumPorts-1:0] port_ptr;
-  start_e [NumPorts-1:0] port_result;
-  kac_ptr_t [NumPorts-1:0] queue_ptr;
-  kac_rule_t [NumPorts-1:0] queue_threshold;
+  // Trie starts
+  logic [NumCtx-1:0] start_on;
+  logic [NumCtx-1:0] bypass;
+  start_e [NumCtx-1:0] start_result;
 
   // Root unit transfers
   logic trie_fire;
   logic trie_take;
+  logic [NumCtx-1:0] take;
   logic push;
-  logic start_any;
-  logic [NumCtx-1:0] queue_nonempty;
+
+  // Trie queues
+  logic [NumCtx-1:0] pop;
+  logic [NumCtx-1:0] head_valid;
+  kac_ptr_t [NumCtx-1:0] head_ptr;
+  kac_rule_t [NumCtx-1:0] head_threshold;
+  logic [NumCtx-1:0] queued;
+  logic [NumCtx-1:0] load_req;
+  logic [NumCtx-1:0] load_sel;
+  logic [NumCtx-1:0] wild_req;
+  logic [NumCtx-1:0] wild_sel;
+  kac_ctx_t wild_ctx;
+  kac_wild_t wild;
+  logic wild_ok;
 
   assign stopped = overrun_q | parity_q;
 
@@ -159,8 +167,6 @@ module kac_walk
     assign ready[c] = state_q[c] == CtxReady;
     assign ipv6[c] = info[c].key_type == KeyIpv6;
     assign bank[c] = walk[c].ptr.bank;
-    assign start_req[c] = (state_q[c] == CtxStart) && !stopped[c] &&
-        (queue_nonempty[c] || abort_q[c] || fe_done_q[c]);
     assign finish_req[c] = state_q[c] == CtxFinish;
     assign budget_empty[c] = budget[c] == '0;
   end
@@ -177,12 +183,12 @@ module kac_walk
       .ipv6_i       (ipv6),
       .bank_i       (bank),
       .bank_busy_i  (bank_busy),
-      .start_req_i  (start_req),
       .finish_req_i (finish_req),
+      .load_req_i   (load_req),
       .grant_o      (grant),
       .grant_ipv6_o (grant_ipv6),
-      .start_sel_o  (start_sel),
-      .finish_sel_o (finish_sel)
+      .finish_sel_o (finish_sel),
+      .load_sel_o   (load_sel)
   );
 
   assign issued = grant[0] | grant[1];
@@ -193,14 +199,17 @@ module kac_walk
     logic [NodeAddrW-1:0] read_addr;
     logic [ BankIdxW-1:0] addr;
 
+    // Select the granted context's walk state, which stays put until its verdict
     always_comb begin
-      read_addr = '0;
+      issue_walk[b] = '0;
       for (int unsigned c = 0; c < NumCtx; c++) begin
-        read_addr |= grant[b][c] ? walk[c].ptr.addr : '0;
+        issue_walk[b] |= grant[b][c] ? walk[c] : '0;
       end
     end
 
-    assign ce   = bank_busy[b] || |grant[b];
+    assign read_addr = issue_walk[b].ptr.addr;
+
+    assign ce = bank_busy[b] || |grant[b];
     assign addr = bank_busy[b] ? commit_i.index[BankIdxW-1:0] : read_addr[BankIdxW-1:0];
 
     kac_ram_sp #(
@@ -223,7 +232,7 @@ module kac_walk
           valid: |grant[b] && !((b == 1) && grant_ipv6),
           ctx: ctx,
           key_type: info[ctx].key_type,
-          depth: walk[ctx].depth
+          depth: issue_walk[b].depth
       };
     end
   end
@@ -234,6 +243,12 @@ module kac_walk
     end else begin
       lane_req_q <= lane_req_d;
     end
+  end
+
+  // Carry the walk state along with each read
+  always_ff @(posedge clk_i) begin
+    read_walk_q <= issue_walk;
+    resp_walk_q <= read_walk_q;
   end
 
   assign lane_req_o = lane_req_q;
@@ -257,9 +272,9 @@ module kac_walk
     kac_ptr_t       child;
 
     assign resp = lane_resp_i[l];
-    assign cur_child = walk[resp.ctx].child;
-    assign cur_depth = walk[resp.ctx].depth;
-    assign cur_head = walk[resp.ctx].head;
+    assign cur_child = resp_walk_q[l].child;
+    assign cur_depth = resp_walk_q[l].depth;
+    assign cur_head = resp_walk_q[l].head;
     assign list_end = resp.stop || kac_ptr_null(resp.next);
     assign step = resp.prio || list_end;
     assign child = (resp.prio || cur_head) ? resp.child : cur_child;
@@ -273,76 +288,75 @@ module kac_walk
             head: step
         };
 
-    assign port_ctx[l] = resp.ctx;
-    assign port_on[l] = resp.valid && !resp.parity_error && trie_end[l];
-    assign port_best[l] = resp.best;
+    for (genvar c = 0; c < NumCtx; c++) begin : g_hit
+      assign lane_hit[l][c] = resp.valid && (resp.ctx == kac_ctx_t'(c));
+    end
   end
 
   // Root unit transfers
   assign trie_fire = trie_valid_i && trie_ready_o;
   assign trie_take = trie_fire && trie_i.has_trie && !stopped[trie_i.ctx] && !abort_q[trie_i.ctx];
+  assign take = trie_take ? (NumCtx'(1) << trie_i.ctx) : '0;
 
-  // Serve a waiting context, or else hand an arriving trie straight to an idle one
-  assign start_any = |start_sel;
-  assign port_ctx[IdlePort] = start_any ? encode(start_sel) : trie_i.ctx;
-  assign port_on[IdlePort] = start_any || (trie_take && (state_q[trie_i.ctx] == CtxStart));
-  assign port_best[IdlePort] = best_i[port_ctx[IdlePort]];
-
-  // Pick each port's next trie: queue head, arriving trie, abort, wildcard, or none
-  for (genvar p = 0; p < NumPorts; p++) begin : g_port
-    kac_ctx_t  ctx;
-    kac_wild_t wild;
-    logic      nonempty;
+  // Start the next trie where a lane ends one or where the context waits for one
+  for (genvar c = 0; c < NumCtx; c++) begin : g_start
+    logic      lane_end;
+    logic      has_head;
     logic      incoming;
-    logic      wild_turn;
     logic      cand;
-    logic      cand_ok;
+    kac_ptr_t  cand_ptr;
     kac_rule_t cand_threshold;
+    kac_best_t cand_best;
 
-    assign ctx = port_ctx[p];
-    assign wild = cfg_i[info[ctx].table_id].wild;
-    assign nonempty = queue_nonempty[ctx];
-    assign incoming = trie_take && (trie_i.ctx == ctx);
-    assign wild_turn = !nonempty && !incoming && !abort_q[ctx] && fe_done_q[ctx] && !wild_done_q[ctx];
+    assign lane_end = (lane_hit[0][c] && !lane_resp_i[0].parity_error && trie_end[0]) ||
+        (lane_hit[1][c] && !lane_resp_i[1].parity_error && trie_end[1]);
+    assign start_on[c] = lane_end || ((state_q[c] == CtxStart) && !stopped[c]);
 
-    assign port_pop[p] = port_on[p] && nonempty;
-    assign port_bypass[p] = port_on[p] && !nonempty && incoming;
-    assign port_wild[p] = port_on[p] && wild_turn;
+    // Take the queue head, or else an arriving trie when the queue is empty
+    assign has_head = head_valid[c];
+    assign incoming = take[c] && !queued[c];
+    assign cand = has_head || incoming;
+    assign cand_ptr = has_head ? head_ptr[c] : trie_i.ptr;
+    assign cand_threshold = has_head ? head_threshold[c] : trie_i.threshold;
+    assign cand_best = lane_hit[0][c] ? lane_resp_i[0].best :
+        lane_hit[1][c] ? lane_resp_i[1].best : best_i[c];
 
+    assign pop[c] = start_on[c] && has_head;
+    assign bypass[c] = start_on[c] && incoming;
+
+    // A null root or a beaten threshold skips the trie without a read. Only the
+    // wildcard trie is queued once the wildcard is done, so its skip finishes.
     always_comb begin
-      cand = 1'b1;
-      cand_ok = 1'b1;
-      port_ptr[p] = queue_ptr[p];
-      cand_threshold = queue_threshold[p];
-      if (!nonempty) begin
-        if (incoming) begin
-          port_ptr[p] = trie_i.ptr;
-          cand_threshold = trie_i.threshold;
+      if (cand) begin
+        if (kac_ptr_null(cand_ptr) || !kac_beats(cand_threshold, cand_best)) begin
+          start_result[c] = wild_done_q[c] ? StartFinish : StartWait;
+        end else if (budget_empty[c]) begin
+          start_result[c] = StartOverrun;
         end else begin
-          cand = wild_turn;
-          cand_ok = wild.valid && (wild.key_type == info[ctx].key_type);
-          port_ptr[p] = wild.ptr;
-          cand_threshold = wild.threshold;
+          start_result[c] = StartLoad;
         end
+      end else if (queued[c]) begin
+        start_result[c] = StartWait;
+      end else if (abort_q[c]) begin
+        start_result[c] = StartAbort;
+      end else if (fe_done_q[c] && wild_done_q[c]) begin
+        start_result[c] = StartFinish;
+      end else begin
+        start_result[c] = StartWait;
       end
     end
 
-    // A null root or a beaten threshold skips the trie without a read
+    // Write the next step from a lane, or else the root of the next trie. Only lanes
+    // write the saved child, because a head word never reads it.
+    assign lane_step[c] = (lane_hit[0][c] && !trie_end[0]) || (lane_hit[1][c] && !trie_end[1]);
+    assign child_we[c]  = walk_we[c] && lane_step[c];
+
     always_comb begin
-      if (cand) begin
-        if (!cand_ok || kac_ptr_null(port_ptr[p]) || !kac_beats(cand_threshold, port_best[p])) begin
-          port_result[p] = wild_turn ? StartFinish : StartWait;
-        end else if (budget_empty[ctx]) begin
-          port_result[p] = StartOverrun;
-        end else begin
-          port_result[p] = StartLoad;
-        end
-      end else if (abort_q[ctx]) begin
-        port_result[p] = StartAbort;
-      end else if (fe_done_q[ctx]) begin
-        port_result[p] = StartFinish;
-      end else begin
-        port_result[p] = StartWait;
+      walk_d[c] = lane_hit[0][c] ? lane_next[0] : lane_next[1];
+      if (!lane_step[c]) begin
+        walk_d[c].ptr   = cand_ptr;
+        walk_d[c].depth = '0;
+        walk_d[c].head  = 1'b1;
       end
     end
   end
@@ -351,41 +365,27 @@ module kac_walk
   always_comb begin
     state_d = state_q;
     fe_done_d = fe_done_q;
-    wild_done_d = wild_done_q;
+    wild_done_d = wild_done_q | wild_sel;
     abort_d = abort_q;
     overrun_d = overrun_q;
     parity_d = parity_q;
     flush = '0;
     walk_we = '0;
-    walk_d = walk;
 
     for (int unsigned c = 0; c < NumCtx; c++) begin
-      logic lane_hit;
-      logic lane_parity;
-      logic lane_step;
-      int unsigned lane;
-      logic port_hit;
-      int unsigned port;
+      logic resp_hit;
+      logic resp_parity;
+      logic resp_step;
 
-      // Find this context's lane verdict or start port
-      lane_hit = 1'b0;
-      lane_parity = 1'b0;
-      lane_step = 1'b0;
-      lane = 0;
+      // Find this context's lane verdict
+      resp_hit = 1'b0;
+      resp_parity = 1'b0;
+      resp_step = 1'b0;
       for (int unsigned l = 0; l < NumLanes; l++) begin
-        if (lane_resp_i[l].valid && (lane_resp_i[l].ctx == kac_ctx_t'(c))) begin
-          lane_hit = 1'b1;
-          lane_parity = lane_resp_i[l].parity_error;
-          lane_step = !trie_end[l];
-          lane = l;
-        end
-      end
-      port_hit = 1'b0;
-      port = IdlePort;
-      for (int unsigned p = 0; p < NumPorts; p++) begin
-        if (port_on[p] && (port_ctx[p] == kac_ctx_t'(c))) begin
-          port_hit = 1'b1;
-          port = p;
+        if (lane_hit[l][c]) begin
+          resp_hit = 1'b1;
+          resp_parity = lane_resp_i[l].parity_error;
+          resp_step = !trie_end[l];
         end
       end
 
@@ -406,25 +406,24 @@ module kac_walk
           end
         end
         CtxRead: begin
-          if (lane_hit) begin
+          if (resp_hit) begin
             state_d[c] = CtxStart;
-            if (lane_parity) begin
+            if (resp_parity) begin
               parity_d[c] = 1'b1;
               flush[c] = 1'b1;
-            end else if (lane_step) begin
+            end else if (resp_step) begin
               if (budget_empty[c]) begin
                 overrun_d[c] = 1'b1;
                 flush[c] = 1'b1;
               end else begin
                 state_d[c] = CtxReady;
                 walk_we[c] = 1'b1;
-                walk_d[c]  = lane_next[lane];
               end
             end
           end
         end
         CtxStart: begin
-          if (stopped[c] && fe_done_q[c]) begin
+          if (stopped[c] && fe_done_q[c] && !queued[c]) begin
             state_d[c] = CtxFinish;
           end
         end
@@ -436,14 +435,12 @@ module kac_walk
         default: ;
       endcase
 
-      // Start the next trie where a port serves this context
-      if (port_hit) begin
-        wild_done_d[c] = wild_done_q[c] || port_wild[port];
-        unique case (port_result[port])
+      // Start the next trie
+      if (start_on[c]) begin
+        unique case (start_result[c])
           StartLoad: begin
             state_d[c] = CtxReady;
             walk_we[c] = 1'b1;
-            walk_d[c]  = '{ptr: port_ptr[port], child: port_ptr[port], depth: '0, head: 1'b1};
           end
           StartOverrun: begin
             state_d[c] = CtxStart;
@@ -489,12 +486,24 @@ module kac_walk
     end
   end
 
+  // Ask for the wildcard trie once the front end is done and the queue is empty
+  for (genvar c = 0; c < NumCtx; c++) begin : g_wild_req
+    assign wild_req[c] = (state_q[c] != CtxIdle) && (state_q[c] != CtxFinish) && fe_done_d[c] &&
+        !wild_done_q[c] && !abort_d[c] && !stopped[c] && !flush[c] && !take[c];
+  end
+
+  // Read the wildcard register of the context the pool serves
+  assign wild_ctx = encode(wild_sel);
+  assign wild = cfg_i[info[wild_ctx].table_id].wild;
+  assign wild_ok = wild.valid && (wild.key_type == info[wild_ctx].key_type) && !kac_ptr_null(
+      wild.ptr
+  );
+
   // Trie queue pool
-  assign push = trie_take && !(|port_bypass) && !flush[trie_i.ctx];
+  assign push = trie_take && !(|bypass) && !flush[trie_i.ctx];
 
   kac_walk_pool #(
-      .Entries (PoolEntries),
-      .NumPorts(NumPorts)
+      .Entries(PoolEntries)
   ) u_pool (
       .clk_i           (clk_i),
       .rst_ni          (rst_ni),
@@ -503,12 +512,19 @@ module kac_walk
       .push_ptr_i      (trie_i.ptr),
       .push_threshold_i(trie_i.threshold),
       .room_o          (trie_ready_o),
-      .port_ctx_i      (port_ctx),
-      .port_pop_i      (port_pop),
-      .port_ptr_o      (queue_ptr),
-      .port_threshold_o(queue_threshold),
-      .flush_i         (flush),
-      .nonempty_o      (queue_nonempty)
+      .pop_i           (pop),
+      .stop_i          (stopped),
+      .wild_req_i      (wild_req),
+      .wild_sel_o      (wild_sel),
+      .wild_ok_i       (wild_ok),
+      .wild_ptr_i      (wild.ptr),
+      .wild_threshold_i(wild.threshold),
+      .load_req_o      (load_req),
+      .load_sel_i      (load_sel),
+      .head_valid_o    (head_valid),
+      .head_ptr_o      (head_ptr),
+      .head_threshold_o(head_threshold),
+      .queued_o        (queued)
   );
 
   // Context data writes
@@ -521,7 +537,10 @@ module kac_walk
   for (genvar c = 0; c < NumCtx; c++) begin : g_ctx
     logic       alloc_hit;
     ctx_info_t  info_q;
-    ctx_walk_t  walk_q;
+    kac_ptr_t   ptr_q;
+    kac_len_t   depth_q;
+    logic       head_q;
+    kac_ptr_t   child_q;
     kac_bound_t budget_q;
 
     assign alloc_hit = alloc_i.valid && (alloc_i.ctx == kac_ctx_t'(c));
@@ -536,7 +555,12 @@ module kac_walk
         info_q <= alloc_info;
       end
       if (walk_we[c]) begin
-        walk_q <= walk_d[c];
+        ptr_q   <= walk_d[c].ptr;
+        depth_q <= walk_d[c].depth;
+        head_q  <= walk_d[c].head;
+      end
+      if (child_we[c]) begin
+        child_q <= walk_d[c].child;
       end
       if (budget_we[c]) begin
         budget_q <= budget_d[c];
@@ -545,6 +569,7 @@ module kac_walk
 `else
     logic info_clk;
     logic walk_clk;
+    logic child_clk;
     logic budget_clk;
 
     kac_clkgate u_info_gate (
@@ -559,6 +584,12 @@ module kac_walk
         .clk_o(walk_clk)
     );
 
+    kac_clkgate u_child_gate (
+        .clk_i(clk_i),
+        .en_i (child_we[c]),
+        .clk_o(child_clk)
+    );
+
     kac_clkgate u_budget_gate (
         .clk_i(clk_i),
         .en_i (budget_we[c]),
@@ -570,7 +601,13 @@ module kac_walk
     end
 
     always_ff @(posedge walk_clk) begin
-      walk_q <= walk_d[c];
+      ptr_q   <= walk_d[c].ptr;
+      depth_q <= walk_d[c].depth;
+      head_q  <= walk_d[c].head;
+    end
+
+    always_ff @(posedge child_clk) begin
+      child_q <= walk_d[c].child;
     end
 
     always_ff @(posedge budget_clk) begin
@@ -579,7 +616,7 @@ module kac_walk
 `endif
 
     assign info[c]   = info_q;
-    assign walk[c]   = walk_q;
+    assign walk[c]   = '{ptr: ptr_q, child: child_q, depth: depth_q, head: head_q};
     assign budget[c] = budget_q;
   end
 
@@ -667,7 +704,7 @@ module kac_walk
   assign alloc_ok = !alloc_i.valid || (!live_q[alloc_i.ctx] && (state_q[alloc_i.ctx] == CtxIdle));
   assign done_ok = !done_o.valid || live_q[done_o.ctx];
   assign done_clean = !done_o.valid ||
-      (front_q[done_o.ctx] && !queue_nonempty[done_o.ctx] && !flight_q[done_o.ctx] &&
+      (front_q[done_o.ctx] && !queued[done_o.ctx] && !flight_q[done_o.ctx] &&
        !lane_ctx_hit[done_o.ctx]);
   assign trie_ok = !trie_valid_i ||
       (live_q[trie_i.ctx] && !front_q[trie_i.ctx] && !(alloc_i.valid && (alloc_i.ctx == trie_i.ctx)));

@@ -11,12 +11,12 @@ module kac_walk_sched
     input  logic     [NumCtx-1:0]             ipv6_i,
     input  logic     [NumCtx-1:0]             bank_i,
     input  logic     [       1:0]             bank_busy_i,
-    input  logic     [NumCtx-1:0]             start_req_i,
     input  logic     [NumCtx-1:0]             finish_req_i,
+    input  logic     [NumCtx-1:0]             load_req_i,
     output logic     [       1:0][NumCtx-1:0] grant_o,
     output logic                              grant_ipv6_o,
-    output logic     [NumCtx-1:0]             start_sel_o,
-    output logic     [NumCtx-1:0]             finish_sel_o
+    output logic     [NumCtx-1:0]             finish_sel_o,
+    output logic     [NumCtx-1:0]             load_sel_o
 );
 
   `include "kac_assert.svh"
@@ -85,9 +85,17 @@ module kac_walk_sched
     assign grant_o[b] = bank_busy_i[b] ? '0 : (grant_ipv6_o ? oldest_ready : ipv4_pick[b]);
   end
 
-  // Serve starts and completions oldest first
-  assign start_sel_o  = oldest(start_req_i, older);
-  assign finish_sel_o = oldest(finish_req_i, older);
+  // Serve queue loads oldest first, and completions in context order
+  assign load_sel_o = oldest(load_req_i, older);
+
+  always_comb begin
+    finish_sel_o = '0;
+    for (int c = NumCtx - 1; c >= 0; c--) begin
+      if (finish_req_i[c]) begin
+        finish_sel_o = NumCtx'(1) << c;
+      end
+    end
+  end
 
   // Grants
   `KAC_ASSERT(grant_onehot0_a, at_most_one(grant_o[0]) && at_most_one(grant_o[1]))
@@ -99,9 +107,10 @@ module kac_walk_sched
   `KAC_ASSERT(grant_ipv6_pair_a, grant_ipv6_o |-> (grant_o[0] == grant_o[1]))
   `KAC_ASSERT(grant_oldest_a,
               (bank_busy_i == 2'b00) |-> ((oldest_ready & ~(grant_o[0] | grant_o[1])) == '0))
-  `KAC_ASSERT(select_a, at_most_one(start_sel_o) && at_most_one(finish_sel_o
-              ) && ((start_sel_o & ~start_req_i) == '0) && ((finish_sel_o & ~finish_req_i) == '0))
-  `KAC_ASSERT(select_progress_a, (|start_req_i == |start_sel_o) && (|finish_req_i == |finish_sel_o))
+  `KAC_ASSERT(select_a, at_most_one(finish_sel_o) && ((finish_sel_o & ~finish_req_i) == '0))
+  `KAC_ASSERT(select_progress_a, |finish_req_i == |finish_sel_o)
+  `KAC_ASSERT(load_select_a, at_most_one(load_sel_o
+              ) && ((load_sel_o & ~load_req_i) == '0) && (|load_req_i == |load_sel_o))
 
 `ifdef FORMAL
   always_comb begin
@@ -112,8 +121,10 @@ module kac_walk_sched
       assert (((grant_o[0] & bank_i & ~ipv6_i) | (grant_o[1] & ~bank_i & ~ipv6_i)) == '0);
       assert (!grant_ipv6_o || (grant_o[0] == grant_o[1]));
       assert ((bank_busy_i != 2'b00) || ((oldest_ready & ~(grant_o[0] | grant_o[1])) == '0));
-      assert (at_most_one(start_sel_o) && at_most_one(finish_sel_o));
-      assert ((|start_req_i == |start_sel_o) && (|finish_req_i == |finish_sel_o));
+      assert (at_most_one(finish_sel_o) && ((finish_sel_o & ~finish_req_i) == '0));
+      assert (|finish_req_i == |finish_sel_o);
+      assert (at_most_one(load_sel_o) && ((load_sel_o & ~load_req_i) == '0));
+      assert (|load_req_i == |load_sel_o);
     end
   end
 `endif

@@ -22,12 +22,13 @@ prove: abc pdr
 cover: smtbmc yices
 
 [script]
-read_slang -DFORMAL -I . kac_pkg.sv kac_walk_sched.sv kac_walk_pool.sv kac_walk.sv kac_ram_formal.sv kac_walk_formal.sv --top kac_walk_formal
+read_slang -DFORMAL -I . kac_pkg.sv kac_rf_1r1w.sv kac_walk_sched.sv kac_walk_pool.sv kac_walk.sv kac_ram_formal.sv kac_walk_formal.sv --top kac_walk_formal
 prep -top kac_walk_formal
 
 [files]
 ../../rtl/kac_pkg.sv
 ../../rtl/kac_assert.svh
+../../rtl/kac_rf_1r1w.sv
 ../../rtl/kac_walk_sched.sv
 ../../rtl/kac_walk_pool.sv
 ../../rtl/kac_walk.sv
