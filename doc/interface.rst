@@ -341,7 +341,7 @@ The following procedure defines the lookup result and the number of node reads, 
        if entry is not valid or its key type differs from the table's: next L
        if best exists and entry.threshold >= best: next L
        search(entry.pointer)
-   wild = the table's WILDCARD register, read now
+   wild = the table's WILDCARD register, read after every trie above has started
    if wild.valid and wild.key_type equals the table's key type
       and (best is none or wild.threshold < best):
        search(wild.pointer)
@@ -538,7 +538,7 @@ When requests meet, the outcome is as follows.
    * - A length-vector write while keys of that table are in flight
      - The vector is read when the lookup starts hashing, at or after its acceptance, so a lookup in flight may use either value. The update steps keep either value correct
    * - A ``WILDCARD`` write while keys of that table are in flight
-     - The register is read when a lookup reaches its wildcard trie, after all its other tries, so a lookup in flight may use either value. A wildcard trie whose key type differs from the lookup's is never searched
+     - The register is read when the lookup's front end is done and every other trie of the lookup has started, so a lookup in flight may use either value. A wildcard trie whose key type differs from the lookup's is never searched
    * - A ``KEY_TYPE`` change of a table with keys in flight
      - A lookup never decodes a trie of the other key type, because root entries and the wildcard register carry the key type. Stop keys of the table and wait for the drain before you change its key type, or the in-flight lookups may miss
    * - A key accepted in the cycle the commit epoch advances

@@ -132,7 +132,7 @@ Front end
 Walk
 ----
 
-``kac_walk`` keeps, for each context, its state, current pointer, depth, saved child, read count, bound, key type, table ID, age and error flags. Tries waiting for a context are held in a pool of 64 entries, linked per context with a head and tail pointer, and a free list. The pool accepts one push per cycle and the walk pops at trie starts. The root unit stalls only when the whole pool is full. A context never waits on the front end except for its wildcard trie, so the pool always drains.
+``kac_walk`` keeps, for each context, its state, current pointer, depth, saved child, read count, bound, key type, table ID, age and error flags. Tries waiting for a context are held in a pool of 64 entries shared by all contexts. Each context keeps the head of its queue in its own register, and the rest of the queue is a linked list whose entries and links sit in two 1R1W register files, with a free list. The pool accepts one push per cycle, and a trie start takes the context's head register, so several contexts can start tries in one cycle. One register-file read per cycle refills a head that was just taken, or drains the queue of a stopped context. The root unit stalls only when all 64 entries are used. A context never waits on the front end except for its wildcard trie, so the pool always drains.
 
 Each dependent node read takes three cycles:
 
@@ -140,7 +140,7 @@ Each dependent node read takes three cycles:
 2. Read and compare. The RAM data is out, ``lane_req`` names the context, and ``kac_match`` compares the word with the key and registers its verdict.
 3. Decide. The walk takes ``lane_resp`` and sets the next pointer: the next list word, the saved child, or the end of the trie. When the trie ends, the next trie of the context is popped and its threshold is compared with ``lane_resp.best`` in the same cycle, so the next read issues in the following cycle without a bubble.
 
-Before each read the count is compared with the bound latched at admission, and a context whose count is not below it stops with the overrun flag. A parity error from a lane or an abort from the root unit stops the context with the parity flag. A stopped context discards the tries that reach it and completes when its front end is done. When a context's queue is empty, its front end is done and it has no read in flight, it reads its table's ``WILDCARD`` register. The wildcard trie is searched when it is valid, its key type equals the context's and its threshold beats the best. Otherwise the lookup completes.
+Before each read the count is compared with the bound latched at admission, and a context whose count is not below it stops with the overrun flag. A parity error from a lane stops the context with the parity flag. A parity abort from the root unit is queued behind the tries that came before it, so the first error in search order is the one reported. A stopped context discards its queued tries and those that still arrive, and completes when its front end is done and its queue is drained. When a context's queue is empty and its front end is done, its table's ``WILDCARD`` register is loaded into the head register as one more queue entry. Its threshold is compared with the best when it starts, like any other trie, and it is searched when it is valid, its key type equals the context's and its threshold beats the best. Otherwise the lookup completes. Completions are taken one per cycle, and each frees its context at once.
 
 ``kac_match`` decodes the word or pair into one rule layout with 128-bit prefixes and compares source and destination prefixes under their length masks, both port ranges, the protocol and the table ID, and checks parity. It holds each context's best rule and action, updated in the decide cycle, and forms the result on ``done``: the best rule and action when there is one and no error flag, and otherwise the default action latched at admission.
 
@@ -170,7 +170,13 @@ Memories
    * - Key store
      - 16 x 299, in three copies narrowed to their readers
      - 1R1W register-file macros through ``kac_rf_1r1w``
-   * - Result slots, trie-queue pool, probe window, visited set
+   * - Trie-queue pool
+     - 64 entries and links
+     - 1R1W register-file macros, heads in clock-gated flops
+   * - Result slots
+     - 32 x tag, epoch and result
+     - 1R1W register-file macros behind a two-entry head cache
+   * - Probe window, visited set, context state
      - Small
      - Clock-gated flops
 
