@@ -28,6 +28,8 @@ run_one() {
   rm -rf "$dir"
   mkdir -p "$dir"
   tar -C "$root" --exclude=./build --exclude=./.git -cf - . | tar -C "$dir" -xf -
+  mkdir -p "$dir/build"
+  ln -s "$root/build/cases" "$dir/build/cases"
 
   # Find the line, which may have moved since the draw
   at=$(awk -v n="$line" 'NR == n { sub(/^[ \t]+/, ""); print }' "$dir/$file")
