@@ -271,7 +271,7 @@ $(BUILD)/cov/top/%/result: $(BUILD)/cov/top/obj/Vkac_tb $(BUILD)/cases/.done FOR
 
 # Mutants -------------------------------------------------------------------
 
-mutants:
+mutants: $(BUILD)/cases/.done
 	@dv/mutants/run.sh
 
 # One test by name, for example make run-tb_kac_walk or make run-example13
