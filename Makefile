@@ -90,7 +90,7 @@ define summarize
 endef
 
 ci:
-	@status=0; for target in lint test elab mutants; do \
+	@status=0; for target in lint test elab coverage formal mutants; do \
 	  echo "=== make $$target"; start=$$(date +%s); \
 	  if $(MAKE) --no-print-directory $$target; then result=passed; else result=FAILED; status=1; fi; \
 	  echo "=== make $$target $$result in $$(( $$(date +%s) - start )) s"; \

@@ -44,7 +44,7 @@ Units
      - Best match and default action per context
      - Two compare lanes with parity check, best-match update, stop decisions and result formation
    * - ``kac_rob``
-     - 32 result slots with tag, epoch and result
+     - 32 result slots in two register files, a two-entry head cache
      - Allocates slots in key order, stores results out of order and returns them in order. Drives the drain epoch
 
 Shared definitions are in ``kac_pkg``: widths, the key, node, root and settings layouts, and one packed struct for each interface below. Assertion macros are in ``kac_assert.svh``. RAMs are instantiated through ``kac_ram_sp`` and ``kac_rf_1r1w``, and clock gates through ``kac_clkgate``.
@@ -147,7 +147,7 @@ Before each read the count is compared with the bound latched at admission, and 
 Return
 ------
 
-``kac_rob`` allocates slots at its tail in key order, with the tag and the commit epoch, and marks a slot complete when its ``rob_wr`` arrives. The head slot leaves on the result bus when it is complete, and the result handshake frees it.
+``kac_rob`` allocates slots at its tail in key order and marks a slot complete when its ``rob_wr`` arrives. Tag and commit epoch are written into one register file at allocation, and results into a second one at completion, so each takes one write per cycle. The complete bits are flops. A two-entry head cache always holds the two oldest slots, and each pop reads the slot two places behind the head, so the head slot leaves on the result bus in the cycle after it is complete and results can leave one per cycle. The result handshake frees the slot.
 
 Memories
 --------

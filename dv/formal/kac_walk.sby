@@ -1,24 +1,21 @@
 # Walk engine proofs at a reduced size: four pool entries, four node words per
 # bank and three active contexts. The compare unit, the root unit, the host and
 # the RAM contents are free inputs held to the unit contracts by assumptions.
-# The bmc task is bounded at 13 cycles; the prove task runs PDR towards an unbounded
-# result.
+# The bmc task is bounded at 13 cycles. An unbounded PDR run did not converge within
+# 25 minutes, so no unbounded result is claimed.
 
 [tasks]
 bmc
-prove
 cover
 
 [options]
 bmc: mode bmc
 bmc: depth 13
-prove: mode prove
 cover: mode cover
 cover: depth 24
 
 [engines]
 bmc: abc bmc3
-prove: abc pdr
 cover: smtbmc yices
 
 [script]
