@@ -82,3 +82,28 @@ The plan was reviewed twice before the RTL was written, each time by reviewers w
      - High
      - Tries wait in one pool of 64 entries shared by all contexts as linked lists, so the front end stalls only when the whole pool is full
      - ``many_tries``
+
+Changes after the first RTL
+---------------------------
+
+Two faults of the plan showed up only when the RTL was measured. The fixes below change the architecture, and they have not yet had an independent review of the kind described above.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 5 35 8 30 22
+
+   * - ID
+     - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - DR15
+     - The 16-probe window with retirement a cycle after the last read sustained 2.73 probes per cycle at full groups, not the 3.5 that the plan assumed, so IPv4 throughput with 24 enabled source lengths was 8.86 cycles per lookup
+     - Medium
+     - The window holds one probe group per row, an entering group may take banks left idle in its cycle, and the head row retires in the cycle its last read returns. The rate is 3.11 probes per cycle. The figure at 32 lengths still misses and is listed in the README
+     - ``tb_kac_bloom`` figure ``bloom_full_groups``, ``acl4k_len24``, ``acl4k_len32``
+   * - DR16
+     - The first full-size synthesis counted 103,203 standard cells against a budget of 50,000. The key store (23,268 cells) and the 64-entry trie-queue pool with three read ports (18,631) were the largest parts
+     - High
+     - The key store moved to three 1R1W register files, one per reader. The trie-queue pool keeps each context's head in a register and the rest in register files. The result slots moved to register files behind a two-entry head cache. The filter window was restructured as for DR15, and each probe shares one CRC network between IPv4 and IPv6
+     - ``make synth``, cells per unit

@@ -121,7 +121,7 @@ The IPv6 sets use the same rules with source lengths /128 20, /64 30, /48 20, /5
 Test list
 ---------
 
-The design review findings are DR1 to DR10 of the document "Design review". The four cases of the second review are named in full.
+The findings are DR1 to DR14 of the document "Design review".
 
 .. list-table::
    :header-rows: 1
@@ -138,15 +138,15 @@ The design review findings are DR1 to DR10 of the document "Design review". The 
    * - ``ipv4_random_1k``
      - 1,000 random IPv4 rules against linear search
      - 2,500 keys
-     - Milestone 1
+     - Requirements
    * - ``ipv6_random``
      - 600 random IPv6 rules against linear search
      - 1,500 keys
-     - Milestone 2
+     - Requirements
    * - ``tables8_mix``
      - All eight tables, four IPv4 and four IPv6, keys of every table interleaved
      - 1,800 rules, 3,000 keys
-     - Milestone 2
+     - Requirements
    * - ``k1_collision``
      - Two prefixes of one table and one of another table forced onto one k1, so one trie holds rules of two tables
      - 212 rules, 1,080 keys
@@ -166,11 +166,11 @@ The design review findings are DR1 to DR10 of the document "Design review". The 
    * - ``back_to_back_publish``
      - Two updates on two tries, each publish followed by a drain
      - 1,000 rules, 2,000 keys
-     - Two publishes during one lookup
+     - DR11
    * - ``wildcard_key_type``
      - Each table's ``WILDCARD`` names a trie of the other key type whose rule would match every key if it were decoded. No result may show it
      - 449 rules, 1,500 keys
-     - DR1, key-type change and the wildcard root
+     - DR1, DR12
    * - ``type_mismatch_k1``
      - An IPv4 and an IPv6 table with prefixes forced onto shared k1 values, and keys that reach a root entry of the other type
      - 2,040 rules, 1,200 keys
@@ -202,7 +202,7 @@ The design review findings are DR1 to DR10 of the document "Design review". The 
    * - ``many_tries``
      - Keys with ten positive nested prefixes each, longest prefix lowest priority, so every trie is walked. Meant to fill the trie-queue pool
      - 3,000 rules, 2,000 keys
-     - Trie-queue blocking
+     - DR14
    * - ``acl4k``
      - Throughput over 20,000 lookups with no back-pressure, at most 8.6 cycles per lookup
      - 4,096 rules
@@ -214,7 +214,7 @@ The design review findings are DR1 to DR10 of the document "Design review". The 
    * - ``ipv6_2k``
      - IPv6 throughput, at most 17.2 cycles per lookup
      - 2,048 rules, 20,000 keys
-     - Milestone 2
+     - Requirements
    * - ``latency_ipv4_32``
      - Idle latency with all 32 lengths enabled and the only positive at length 2, in the last probe group. At most 48 cycles
      - 32 rules, 16 keys
@@ -224,7 +224,7 @@ The design review findings are DR1 to DR10 of the document "Design review". The 
      - 128 rules, 16 keys
      - DR6
 
-The following findings need tests that use the cases above in another way, and the testbench adds them: a ``BOUND`` write under traffic on ``bound_cases`` (DR10), a reset in mid-traffic followed by a full reload, with a key and a host access in the first cycle after reset (reset and RAM contents), and result back-pressure that fills all 32 result slots. DR9 is covered by the cell count of ``make synth``, not by a test.
+The following findings need tests that use the cases above in another way, and the testbench adds them: a ``BOUND`` write under traffic on ``bound_cases`` (DR10), a reset in mid-traffic followed by a full reload, with a key and a host access in the first cycle after reset (DR13), and result back-pressure that fills all 32 result slots. DR9 is covered by the cell count of ``make synth``, not by a test.
 
 Generated set properties
 ------------------------
