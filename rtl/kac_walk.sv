@@ -644,6 +644,11 @@ module kac_walk
   `KAC_ASSERT(lane_ipv6_a, lane_req_o[1].valid |-> (lane_req_o[1].key_type == KeyIpv4))
   `KAC_ASSERT(done_stopped_a, done_o.valid |-> !(done_o.overrun && done_o.parity_error))
 
+  // A context that stops in this cycle takes neither a pushed trie nor its wildcard trie
+  `KAC_ASSERT(stop_no_push_a,
+              push |-> !(overrun_d[trie_i.ctx] || parity_d[trie_i.ctx]) || stopped[trie_i.ctx])
+  `KAC_ASSERT(stop_no_wild_a, ((overrun_d | parity_d) & ~stopped & wild_sel) == '0)
+
 `ifdef KAC_WALK_CHECKS
   // Reference state kept apart from the walk state
   logic [NumCtx-1:0] live_q;
