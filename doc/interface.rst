@@ -379,7 +379,7 @@ Once the visited set holds 16 values, further k1 values are not recorded, so a t
 Registers
 ---------
 
-Addresses are byte addresses. Every register is 32 bits wide, and bits not listed read as zero and are ignored on write. An address not in the tables below is unmapped.
+Addresses are byte addresses. Every register is 32 bits wide, and bits not listed read as zero and are ignored on write. An address not in the tables below, or not a multiple of four, is unmapped.
 
 .. list-table:: Global registers
    :header-rows: 1
@@ -465,7 +465,7 @@ Writes to read-only registers have no effect and are answered OKAY.
      - RW
      - Length vector, bit L in bit L mod 32 of ``LENGTH`` L/32
 
-Bit 0 of the length vector is the valid bit of the wildcard trie. It reads as ``WILDCARD`` bit 31, and writes to it through ``LENGTH0`` are ignored. An IPv4 table uses lengths 1 to 32 only, and the bits above 32 are ignored while its key type is IPv4.
+Bit 0 of the length vector is the valid bit of the wildcard trie. It reads as ``WILDCARD`` bit 31, and writes to it through ``LENGTH0`` are ignored. An IPv4 table uses lengths 1 to 32 only. The bits above 32 are stored and read back as written, but they are ignored while the key type is IPv4.
 
 Counters count results as they leave on the result bus, wrap at 2^32 and are cleared only by reset. A counter read includes every result that left before the read address was accepted. A result that leaves in the cycle of the read may or may not be included.
 
