@@ -158,6 +158,8 @@ module tb_kac_walk;
   int unsigned lk_alloc_cycle[MaxLookups];
   logic lk_fe_done[MaxLookups];
   int unsigned lk_done_count[MaxLookups];
+  int unsigned lk_hold_pos[MaxLookups];
+  int unsigned lk_hold_cycles[MaxLookups];
 
   // Work queues shared by the stimulus and the cycle process
   int unsigned pending[$];
@@ -805,6 +807,7 @@ module tb_kac_walk;
     int unsigned pick;
     int unsigned free_count;
     tb_item_t item;
+    logic held;
     logic [12+1+224-1:0] entry;
     logic [12:0] used;
 
@@ -857,7 +860,8 @@ module tb_kac_walk;
       if (root_order.size() > 0) begin
         lk = root_order[0];
         c  = lk_ctx[lk];
-        if (cycle >= lk_alloc_cycle[lk] + 2 && chance(p_trie)) begin
+        held = root_pos == lk_hold_pos[lk] && cycle < lk_alloc_cycle[lk] + lk_hold_cycles[lk];
+        if (cycle >= lk_alloc_cycle[lk] + 2 && !held && chance(p_trie)) begin
           item = lk_items[lk][root_pos];
 
           // Drop a beaten trie as the root unit may
@@ -1208,6 +1212,8 @@ module tb_kac_walk;
     lk_default[id] = 16'($urandom);
     lk_fe_done[id] = 1'b0;
     lk_done_count[id] = 0;
+    lk_hold_pos[id] = '1;
+    lk_hold_cycles[id] = 0;
     lk_bound[id] = bound;
     lk_bound_mode[id] = bound_mode;
     pending.push_back(id);
@@ -1509,6 +1515,129 @@ module tb_kac_walk;
     p_background = 0;
   endtask
 
+  // Count stopping starts that meet a root transfer, read from the walk itself because the
+  // ports show neither. The outcome codes follow the encoding inside the walk.
+  localparam logic [2:0] WalkStartOverrun = 3'd2;
+  localparam logic [2:0] WalkStartAbort = 3'd3;
+  int unsigned overrun_push_count = 0;
+  int unsigned overrun_wild_count = 0;
+  int unsigned abort_trie_count = 0;
+
+  always @(posedge clk_i) begin
+    if (rst_ni) begin
+      for (int unsigned c = 0; c < NumCtx; c++) begin
+        if (u_walk.start_on[c] && u_walk.start_result[c] == WalkStartOverrun) begin
+          if (u_walk.take[c] && u_walk.bypass == '0) overrun_push_count++;
+          if (u_walk.fe_done_d[c] && !u_walk.wild_done_q[c] && !u_walk.abort_d[c] &&
+              !u_walk.stopped[c] && !u_walk.take[c]) begin
+            overrun_wild_count++;
+          end
+        end
+        if (u_walk.start_on[c] && u_walk.start_result[c] == WalkStartAbort && trie_valid &&
+            trie_ready && trie.ctx == kac_ctx_t'(c)) begin
+          abort_trie_count++;
+        end
+      end
+    end
+  end
+
+  // Hold one root transfer of a lookup until some cycles after its allocation
+  function automatic void hold_item(int unsigned id, int unsigned pos, int unsigned cycles);
+    lk_hold_pos[id] = pos;
+    lk_hold_cycles[id] = cycles;
+  endfunction
+
+  // A first trie that uses up the bound, with the next transfer swept across its last read
+  task automatic phase_overrun_meet();
+    kac_key_t k;
+    tb_rule_t r;
+    tb_rule_t rules[$];
+    tb_trie_t firsts[$];
+    tb_trie_t second;
+    tb_trie_t third;
+    tb_trie_t wild;
+    tb_item_t items[$];
+    int unsigned bounds[$];
+    int unsigned push_before;
+    int unsigned wild_before;
+    int unsigned abort_before;
+    begin_phase("overrun starts meeting root transfers");
+    push_before = overrun_push_count;
+    wild_before = overrun_wild_count;
+    abort_before = abort_trie_count;
+    k = random_key();
+    cfg[4].key_type <= KeyIpv4;
+
+    // Build first tries of one read without a match, two reads, and one read with a match
+    r = plain_rule(300, 4, k, 0);
+    r.proto_any = 1'b0;
+    r.proto = k.proto + 8'd1;
+    rules = {r};
+    firsts.push_back('{v6: 1'b0, root: put_node(1'b0, rules, 1'b1, Null, Null, Null, 0),
+                     threshold: 12'd300});
+    bounds.push_back(1);
+    r = plain_rule(310, 4, k, 0);
+    r.sport_lo = k.sport + 16'd1;
+    r.sport_hi = k.sport + 16'd1;
+    rules = {r, plain_rule(320, 3, k, 0)};
+    firsts.push_back('{v6: 1'b0, root: put_node(1'b0, rules, 1'b0, Null, Null, Null, 0),
+                     threshold: 12'd310});
+    bounds.push_back(2);
+    rules = {plain_rule(200, 4, k, 0)};
+    firsts.push_back('{v6: 1'b0, root: put_node(1'b0, rules, 1'b1, Null, Null, Null, 0),
+                     threshold: 12'd200});
+    bounds.push_back(1);
+
+    // Build later tries and a wildcard trie that would each improve the result
+    rules = {plain_rule(100, 4, k, 0)};
+    second = '{
+        v6: 1'b0,
+        root: put_node(1'b0, rules, 1'b1, Null, Null, Null, 0),
+        threshold: 12'd100
+    };
+    rules = {plain_rule(50, 4, k, 0)};
+    third = '{
+        v6: 1'b0,
+        root: put_node(1'b0, rules, 1'b1, Null, Null, Null, 0),
+        threshold: 12'd50
+    };
+    rules = {plain_rule(20, 4, k, 0)};
+    wild = '{
+        v6: 1'b0,
+        root: put_node(1'b0, rules, 1'b1, Null, Null, Null, 0),
+        threshold: 12'd20
+    };
+    wait_commits();
+    set_wild(4, 1'b1, 1'b0, wild.root, wild.threshold);
+    repeat (2) @(posedge clk_i);
+
+    // Run one lookup at a time so that the sweep sets the arrival cycle
+    foreach (firsts[i]) begin
+      for (int unsigned delay = 3; delay < 20; delay++) begin
+        for (int unsigned variant = 0; variant < 3; variant++) begin
+          items.delete();
+          items.push_back(item(1'b1, firsts[i].root, firsts[i].threshold, 1'b0, 1'b0));
+          if (variant == 2) items.push_back(item(1'b0, Null, 12'd0, 1'b1, 1'b0));
+          else items.push_back(item(1'b1, second.root, second.threshold, 1'b0, 1'b0));
+          if (variant != 1) items.push_back(item(1'b1, third.root, third.threshold, 1'b0, 1'b0));
+          items.push_back(item(1'b0, Null, 12'd0, 1'b0, 1'b1));
+          add_lookup(4, k, items, bounds[i], 0);
+          hold_item(lk_count - 1, 2, delay);
+          while (pending.size() > 0 || outstanding > 0) @(posedge clk_i);
+          repeat (2) @(posedge clk_i);
+        end
+      end
+      $display(
+          "[%0d] first trie %0d: %0d overruns with a trie, %0d with the last transfer, %0d aborts with a trie",
+          cycle, i, overrun_push_count - push_before, overrun_wild_count - wild_before,
+          abort_trie_count - abort_before);
+    end
+
+    if (overrun_push_count == push_before) error("no overrun start met an arriving trie");
+    if (overrun_wild_count == wild_before) error("no overrun start met a wildcard request");
+    wait_idle("overrun starts meeting root transfers");
+  endtask
+
   string required[$];
 
   initial begin
@@ -1558,6 +1687,9 @@ module tb_kac_walk;
     p_trie = 100;
     p_root_drop = 0;
     phase_random("random mixed at full rate", 4000, 8'h3C, 1, 2, 20, 16);
+
+    // Overrun starts that meet an arriving trie or the last transfer
+    phase_overrun_meet();
 
     // Every lookup completed exactly once
     for (int unsigned id = 0; id < lk_count; id++) begin
