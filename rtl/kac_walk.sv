@@ -447,10 +447,10 @@ module kac_walk
             overrun_d[c] = 1'b1;
             flush[c] = 1'b1;
           end
+          // An aborted context already refuses tries and its wildcard, so no flush is needed
           StartAbort: begin
             state_d[c] = CtxStart;
             parity_d[c] = 1'b1;
-            flush[c] = 1'b1;
           end
           StartFinish: state_d[c] = CtxFinish;
           default: state_d[c] = CtxStart;
