@@ -25,12 +25,19 @@
 `define KAC_ASSERT_KNOWN(name, sig, clk = clk_i, rst_n = rst_ni) \
   name: assert property (@(posedge clk) disable iff (!rst_n) !$isunknown(sig)) \
     else $error("%m: %s is unknown", `"name`");
+
+// Parameter checks at elaboration
+`define KAC_STATIC_ASSERT(name, cond) \
+  if (!(cond)) begin : name \
+    $error("%m: %s failed", `"name`"); \
+  end
 `else
 `define KAC_ASSERT(name, prop, clk = clk_i, rst_n = rst_ni)
 `define KAC_ASSUME(name, prop, clk = clk_i, rst_n = rst_ni)
 `define KAC_COVER(name, prop, clk = clk_i, rst_n = rst_ni)
 `define KAC_ASSERT_HANDSHAKE(name, valid, ready, payload, clk = clk_i, rst_n = rst_ni)
 `define KAC_ASSERT_KNOWN(name, sig, clk = clk_i, rst_n = rst_ni)
+`define KAC_STATIC_ASSERT(name, cond)
 `endif
 
 `endif

@@ -1,5 +1,7 @@
 // Clock-gate wrapper
 
+`include "kac_assert.svh"
+
 module kac_clkgate (
     input  logic clk_i,
     input  logic en_i,
@@ -8,9 +10,9 @@ module kac_clkgate (
 
 `ifdef KAC_MACROS
   ICGx1_ASAP7_75t_R u_icg (
-      .CLK(clk_i),
-      .ENA(en_i),
-      .SE (1'b0),
+      .CLK (clk_i),
+      .ENA (en_i),
+      .SE  (1'b0),
       .GCLK(clk_o)
   );
 `else
@@ -25,5 +27,7 @@ module kac_clkgate (
 
   assign clk_o = clk_i & en_q;
 `endif
+
+  `KAC_ASSERT_KNOWN(clkgate_en_known, en_i, clk_i, 1'b1)
 
 endmodule

@@ -58,4 +58,6 @@ module kac_crc32
     end
   end
 
+  `KAC_STATIC_ASSERT(crc_message_bytes, MsgBytes >= 1)
+
 endmodule

@@ -17,8 +17,8 @@ module kac_match
     output kac_lane_resp_t [1:0] lane_resp_o,
 
     // Key store reads, addressed by the walk in the issue cycle
-    input  kac_key_t   [1:0] key_i,
-    input  kac_table_t [1:0] key_table_i,
+    input kac_key_t   [1:0] key_i,
+    input kac_table_t [1:0] key_table_i,
 
     // Best match per context
     output kac_best_t [NumCtx-1:0] best_o,

@@ -116,11 +116,11 @@ package kac_pkg;
 
   // Run-time settings of one table
   typedef struct packed {
-    kac_key_type_e     key_type;
-    logic [MaxLen:1]   len_vec;
-    kac_wild_t         wild;
-    kac_action_t       default_action;
-    kac_bound_t        bound;
+    kac_key_type_e   key_type;
+    logic [MaxLen:1] len_vec;
+    kac_wild_t       wild;
+    kac_action_t     default_action;
+    kac_bound_t      bound;
   } kac_table_cfg_t;
 
   // Root table entry
@@ -168,19 +168,19 @@ package kac_pkg;
 
   // IPv6 bank-1 word
   typedef struct packed {
-    logic       parity;
-    kac_len_t   src_len;
-    kac_len_t   dst_len;
-    kac_addr_t  src;
+    logic        parity;
+    kac_len_t    src_len;
+    kac_len_t    dst_len;
+    kac_addr_t   src;
     logic [78:0] dst_high;
   } kac_node6_ext_t;
 
   // Host commit of one staged word
   typedef struct packed {
-    logic               valid;
-    kac_commit_target_e target;
+    logic                 valid;
+    kac_commit_target_e   target;
     logic [NodeAddrW-1:0] index;
-    kac_word_t          data;
+    kac_word_t            data;
   } kac_commit_t;
 
   // Context allocation broadcast
@@ -211,10 +211,10 @@ package kac_pkg;
 
   // Probe group, longest length in probe[0]
   typedef struct packed {
-    kac_ctx_t                    ctx;
-    kac_key_type_e               key_type;
-    logic                        last;
-    kac_probe_t [NumProbes-1:0]  probe;
+    kac_ctx_t                   ctx;
+    kac_key_type_e              key_type;
+    logic                       last;
+    kac_probe_t [NumProbes-1:0] probe;
   } kac_probe_grp_t;
 
   // Retired probe on its way to the root lookup

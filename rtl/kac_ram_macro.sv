@@ -1,5 +1,7 @@
 // ASAP7 fakeram tiling
 
+`include "kac_assert.svh"
+
 module kac_ram_macro #(
     parameter  int unsigned Depth  = 32,
     parameter  int unsigned Width  = 32,
@@ -167,5 +169,7 @@ module kac_ram_macro #(
     logic unused_row;
     assign unused_row = ^row_q;
   end
+
+  `KAC_STATIC_ASSERT(ram_tail_fits, TailWords <= TailDepth)
 
 endmodule

@@ -1,8 +1,10 @@
 // Single-port RAM wrapper
 
+`include "kac_assert.svh"
+
 module kac_ram_sp #(
-    parameter int unsigned Depth = 32,
-    parameter int unsigned Width = 32,
+    parameter  int unsigned Depth  = 32,
+    parameter  int unsigned Width  = 32,
     localparam int unsigned IndexW = (Depth > 1) ? $clog2(Depth) : 1
 ) (
     input  logic              clk_i,
@@ -43,9 +45,7 @@ module kac_ram_sp #(
   assign rdata_o = rdata_q;
 `endif
 
-`ifndef SYNTHESIS
-  ram_addr_range: assert property (@(posedge clk_i) ce_i |-> (32'(addr_i) < Depth))
-  else $error("%m: RAM address %0d out of range", addr_i);
-`endif
+  `KAC_STATIC_ASSERT(ram_depth_valid, Depth >= 2)
+  `KAC_ASSERT(ram_addr_range, ce_i |-> (32'(addr_i) < Depth), clk_i, 1'b1)
 
 endmodule

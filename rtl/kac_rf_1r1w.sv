@@ -1,5 +1,7 @@
 // One-read one-write register file wrapper
 
+`include "kac_assert.svh"
+
 module kac_rf_1r1w #(
     parameter  int unsigned Depth  = 16,
     parameter  int unsigned Width  = 32,
@@ -104,13 +106,8 @@ module kac_rf_1r1w #(
   assign rdata_o = rdata_q;
 `endif
 
-`ifndef SYNTHESIS
-  rf_waddr_range :
-  assert property (@(posedge clk_i) we_i |-> (32'(waddr_i) < Depth))
-  else $error("%m: register file write address %0d out of range", waddr_i);
-  rf_raddr_range :
-  assert property (@(posedge clk_i) re_i |-> (32'(raddr_i) < Depth))
-  else $error("%m: register file read address %0d out of range", raddr_i);
-`endif
+  `KAC_STATIC_ASSERT(rf_depth_valid, Depth >= 2)
+  `KAC_ASSERT(rf_waddr_range, we_i |-> (32'(waddr_i) < Depth), clk_i, 1'b1)
+  `KAC_ASSERT(rf_raddr_range, re_i |-> (32'(raddr_i) < Depth), clk_i, 1'b1)
 
 endmodule

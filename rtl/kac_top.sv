@@ -1,5 +1,7 @@
 // Kerry-ACL packet classifier
 
+`include "kac_assert.svh"
+
 module kac_top
   import kac_pkg::*;
 #(
@@ -9,20 +11,20 @@ module kac_top
     input logic rst_ni,
 
     // Key bus
-    input  logic                key_valid_i,
-    output logic                key_ready_o,
-    input  logic [  TableW-1:0] key_table_i,
-    input  logic [    TagW-1:0] key_tag_i,
-    input  logic [    KeyW-1:0] key_i,
+    input  logic              key_valid_i,
+    output logic              key_ready_o,
+    input  logic [TableW-1:0] key_table_i,
+    input  logic [  TagW-1:0] key_tag_i,
+    input  logic [  KeyW-1:0] key_i,
 
     // Result bus
-    output logic                res_valid_o,
-    input  logic                res_ready_i,
-    output logic [    TagW-1:0] res_tag_o,
-    output logic                res_hit_o,
-    output logic [   RuleW-1:0] res_rule_o,
-    output logic [ ActionW-1:0] res_action_o,
-    output logic [         1:0] res_error_o,
+    output logic               res_valid_o,
+    input  logic               res_ready_i,
+    output logic [   TagW-1:0] res_tag_o,
+    output logic               res_hit_o,
+    output logic [  RuleW-1:0] res_rule_o,
+    output logic [ActionW-1:0] res_action_o,
+    output logic [        1:0] res_error_o,
 
     // AXI4-Lite host port
     input  logic                s_axi_awvalid_i,
@@ -62,25 +64,25 @@ module kac_top
   kac_adm_t                       adm;
   kac_ctx_t                       hash_key_ctx;
   kac_addr_t                      hash_key_src;
-  kac_ctx_t   [              1:0] lane_key_ctx;
-  kac_key_t   [              1:0] lane_key;
-  kac_table_t [              1:0] lane_key_table;
+  kac_ctx_t       [          1:0] lane_key_ctx;
+  kac_key_t       [          1:0] lane_key;
+  kac_table_t     [          1:0] lane_key_table;
 
   // Front end
   logic                           grp_valid;
   logic                           grp_ready;
   kac_probe_grp_t                 grp;
-  kac_token_t [   NumProbes-1:0]  token;
+  kac_token_t     [NumProbes-1:0] token;
   logic                           token_ready;
   logic                           trie_valid;
   logic                           trie_ready;
   kac_trie_t                      trie;
 
   // Walk and match
-  kac_best_t  [      NumCtx-1:0]  best;
-  kac_lane_req_t  [1:0]           lane_req;
-  kac_word_t      [1:0]           lane_word;
-  kac_lane_resp_t [1:0]           lane_resp;
+  kac_best_t      [   NumCtx-1:0] best;
+  kac_lane_req_t  [          1:0] lane_req;
+  kac_word_t      [          1:0] lane_word;
+  kac_lane_resp_t [          1:0] lane_resp;
   kac_done_t                      done;
   kac_rob_wr_t                    rob_wr;
 
@@ -121,27 +123,27 @@ module kac_top
   );
 
   kac_keyq u_keyq (
-      .clk_i           (clk_i),
-      .rst_ni          (rst_ni),
-      .key_valid_i     (key_valid_i),
-      .key_ready_o     (key_ready_o),
-      .key_table_i     (key_table_i),
-      .key_tag_i       (key_tag_i),
-      .key_i           (key_i),
-      .cfg_i           (cfg),
-      .slot_avail_i    (slot_avail),
-      .slot_tail_i     (slot_tail),
-      .rob_alloc_o     (rob_alloc),
-      .alloc_o         (alloc),
-      .ctx_free_i      (done),
-      .adm_valid_o     (adm_valid),
-      .adm_ready_i     (adm_ready),
-      .adm_o           (adm),
-      .hash_ctx_i      (hash_key_ctx),
-      .hash_src_o      (hash_key_src),
-      .lane_ctx_i      (lane_key_ctx),
-      .lane_key_o      (lane_key),
-      .lane_table_o    (lane_key_table)
+      .clk_i       (clk_i),
+      .rst_ni      (rst_ni),
+      .key_valid_i (key_valid_i),
+      .key_ready_o (key_ready_o),
+      .key_table_i (key_table_i),
+      .key_tag_i   (key_tag_i),
+      .key_i       (key_i),
+      .cfg_i       (cfg),
+      .slot_avail_i(slot_avail),
+      .slot_tail_i (slot_tail),
+      .rob_alloc_o (rob_alloc),
+      .alloc_o     (alloc),
+      .ctx_free_i  (done),
+      .adm_valid_o (adm_valid),
+      .adm_ready_i (adm_ready),
+      .adm_o       (adm),
+      .hash_ctx_i  (hash_key_ctx),
+      .hash_src_o  (hash_key_src),
+      .lane_ctx_i  (lane_key_ctx),
+      .lane_key_o  (lane_key),
+      .lane_table_o(lane_key_table)
   );
 
   kac_hash u_hash (
@@ -201,32 +203,32 @@ module kac_top
   );
 
   kac_match u_match (
-      .clk_i       (clk_i),
-      .rst_ni      (rst_ni),
-      .alloc_i     (alloc),
-      .lane_req_i  (lane_req),
-      .lane_word_i (lane_word),
-      .key_i       (lane_key),
-      .key_table_i (lane_key_table),
-      .lane_resp_o (lane_resp),
-      .best_o      (best),
-      .done_i      (done),
-      .rob_wr_o    (rob_wr)
+      .clk_i      (clk_i),
+      .rst_ni     (rst_ni),
+      .alloc_i    (alloc),
+      .lane_req_i (lane_req),
+      .lane_word_i(lane_word),
+      .key_i      (lane_key),
+      .key_table_i(lane_key_table),
+      .lane_resp_o(lane_resp),
+      .best_o     (best),
+      .done_i     (done),
+      .rob_wr_o   (rob_wr)
   );
 
   kac_rob u_rob (
-      .clk_i        (clk_i),
-      .rst_ni       (rst_ni),
-      .alloc_i      (rob_alloc),
+      .clk_i         (clk_i),
+      .rst_ni        (rst_ni),
+      .alloc_i       (rob_alloc),
       .commit_epoch_i(commit_epoch),
-      .slot_avail_o (slot_avail),
-      .slot_tail_o  (slot_tail),
-      .wr_i         (rob_wr),
-      .res_valid_o  (res_valid_o),
-      .res_ready_i  (res_ready_i),
-      .res_tag_o    (res_tag_o),
-      .res_o        (res),
-      .drain_epoch_o(drain_epoch)
+      .slot_avail_o  (slot_avail),
+      .slot_tail_o   (slot_tail),
+      .wr_i          (rob_wr),
+      .res_valid_o   (res_valid_o),
+      .res_ready_i   (res_ready_i),
+      .res_tag_o     (res_tag_o),
+      .res_o         (res),
+      .drain_epoch_o (drain_epoch)
   );
 
   // Result bus fields
@@ -236,5 +238,9 @@ module kac_top
   assign res_action_o = res.action;
   assign res_error_o[ErrOverrunBit] = res.overrun;
   assign res_error_o[ErrParityBit] = res.parity_error;
+
+  `KAC_ASSERT_HANDSHAKE(result_bus, res_valid_o, res_ready_i, {res_tag_o, res_hit_o, res_rule_o,
+                                                               res_action_o, res_error_o})
+  `KAC_ASSERT(key_ready_known, !$isunknown(key_ready_o))
 
 endmodule

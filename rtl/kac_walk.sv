@@ -449,7 +449,7 @@ module kac_walk
           end
           // An aborted context already refuses tries and its wildcard, so no flush is needed
           StartAbort: begin
-            state_d[c] = CtxStart;
+            state_d[c]  = CtxStart;
             parity_d[c] = 1'b1;
           end
           StartFinish: state_d[c] = CtxFinish;
