@@ -49,7 +49,7 @@ The tools are Verilator 5.052, slang, Yosys with `read_slang`, SymbiYosys, Pytho
 make ci
 ```
 
-which runs `make lint`, `make test`, `make elab`, `make coverage`, `make formal` and `make mutants` in turn, and takes about 20 minutes on eight cores. `.ci/run` installs the Debian packages that the flow needs, checks the tools and calls `make ci`. Other targets:
+which runs `make lint`, `make test`, `make elab`, `make coverage`, `make formal` and `make mutants` in turn, and takes about ten minutes on eight cores. `.ci/run` installs the Debian packages that the flow needs, checks the tools and calls `make ci`. Other targets:
 
 | Target | What it does |
 |---|---|
@@ -85,7 +85,7 @@ Each figure below was measured by the make target named beside it, on the full-s
 
 Cells per unit from `make synth`: kac_walk 15,489, kac_hash 10,023, kac_match 7,609, kac_bloom 5,470, kac_reg 5,090, kac_root 2,662, kac_keyq 1,345, kac_rob 946. The macros are 14 fakeram7_2048x39, 2 fakeram7_64x256, 8 fakeram_32x46 and 19 fakeregfile_32x46. The key store, the trie-queue pool and the result slots use the register files.
 
-Verilator counts coverage per statement block, so its line figures are coarser than a count of source lines. Two lines of kac_reg are not covered.
+Verilator counts coverage per statement block, so its line figures are coarser than a count of source lines. Two statement blocks of kac_reg are not covered.
 
 ## Known issues
 
