@@ -34,7 +34,7 @@ The ports, registers, table layouts, search order and update rules are specified
 | `dv/tb/` | Top-level testbench, reference model and tests |
 | `dv/unit/` | Unit testbenches of kac_hash, kac_bloom and kac_walk with kac_match |
 | `dv/scripts/` | Table builder, rule-set generator, search model, CRC vectors |
-| `dv/tests/cases/` | Hand-written test inputs |
+| `dv/tests/cases/` | Test inputs written by the project: the reference document's example rule set and the CRC vectors with their generator's name |
 | `dv/formal/` | SymbiYosys proofs of kac_rob and kac_walk |
 | `dv/mutants/` | Mutant table and scripts |
 | `syn/` | Flow configuration, SDC, lint waivers, macro models |
