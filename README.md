@@ -75,15 +75,15 @@ Each figure below was measured by the make target named beside it, on the full-s
 | IPv6 throughput, 2,048 rules, 20,000 lookups | at most 17.2 cycles per lookup | 5.79 | `make test` (`ipv6_2k`) |
 | Idle latency, IPv4 with all 32 lengths enabled and the only positive in the last probe group | at most 48 cycles | 29 | `make test` (`latency_ipv4_32`) |
 | Idle latency, IPv6 with 128 lengths enabled and the only positive at length 3 | at most 48 cycles | **59** | `make test` (`latency_ipv6_128`) |
-| Standard cells outside macros, full size | fewer than 50,000 | 48,635 | `make synth` |
-| Setup slack at the slow corner (WC), 320 MHz, synthesized netlist with ideal clocks | not negative | +268 ps worst | `make synth` |
+| Standard cells outside macros, full size | fewer than 50,000 | 48,678 | `make synth` |
+| Setup slack at the slow corner (WC), 320 MHz, synthesized netlist with ideal clocks | not negative | +212 ps worst | `make synth` |
 | SRAM bits per IPv4 rule at 4,096 rules (filter, root table and nodes, words times width) | at most 260 | 259.25 | array sizes of `rtl/kac_pkg.sv` |
 | Tests | all pass | 33 passed, 0 failed (3 unit testbenches, 30 top-level tests) | `make test` |
 | Line and branch coverage per unit | at least 90% | 97.1% to 100% lines, 100% branches | `make coverage` |
 | Proofs | proved | kac_rob proved by k-induction (8 result slots, depth 12); kac_walk bounded to 13 cycles (4 pool entries, 4 node words per bank, 3 contexts) and its covers reached | `make formal` |
 | Mutants | every mutant killed, at most two waived | 29 killed, 2 waived as equivalent | `make mutants` |
 
-Cells per unit from `make synth`: kac_walk 15,489, kac_hash 10,023, kac_match 7,609, kac_bloom 5,470, kac_reg 5,090, kac_root 2,662, kac_keyq 1,345, kac_rob 946. The macros are 14 fakeram7_2048x39, 2 fakeram7_64x256, 8 fakeram_32x46 and 19 fakeregfile_32x46. The key store, the trie-queue pool and the result slots use the register files.
+Cells per unit from `make synth`: kac_walk 15,532, kac_hash 10,023, kac_match 7,609, kac_bloom 5,470, kac_reg 5,090, kac_root 2,662, kac_keyq 1,345, kac_rob 946. The macros are 14 fakeram7_2048x39, 2 fakeram7_64x256, 8 fakeram_32x46 and 19 fakeregfile_32x46. The key store, the trie-queue pool and the result slots use the register files.
 
 Verilator counts coverage per statement block, so its line figures are coarser than a count of source lines. Two statement blocks of kac_reg are not covered.
 
