@@ -123,9 +123,9 @@ Front end
 
 ``kac_keyq`` keeps a free list of contexts and accepts a key when a context is free and ``slot_avail`` is high. It writes the key into three 1R1W register files, one per reader, each holding only the fields its reader uses: the source address for the hash unit, the whole key and table ID for lane 0, and the IPv4 fields and table ID for lane 1. Register files read synchronously, so every reader names its context one cycle ahead. The key type, bound and default action of the table are latched into the ``alloc`` broadcast. A context returns to the free list on ``done``.
 
-``kac_hash`` takes one context at a time from the admission FIFO, reads its source address and samples its table's length vector once. Each cycle it selects the four highest enabled lengths, W down to 1, that it has not yet sent, masks the source address to each length and computes four CRC-32 values in parallel. Each probe has one CRC network for both key types. An IPv4 address is placed in the low 32 bits of a 128-bit field with its length raised by 96, and the difference that the table byte and the shorter message make is a constant per table and key type, added from a 16-entry table computed at elaboration. Only the 24 CRC bits that form k1 and k2 are built. A new context starts in the cycle after the previous context's last group, so groups of one context are contiguous.
+``kac_hash`` takes one context at a time from the admission FIFO, reads its source address and samples its table's length vector once. Each cycle it selects the four highest enabled lengths, W down to 1, that it has not yet sent, masks the source address to each length and computes four CRC-32 values in parallel. Each probe has one CRC network for both key types. For an IPv4 key the network takes the low 32 bits of the source field, and the mask clears the 96 bits above them whatever the key holds there. The mask is decoded as for an IPv6 length 96 greater, but the length byte of the message is the true length, 1 to 32. The table byte and the shorter message change the CRC by a constant per table and key type, which is added from a 16-entry table computed at elaboration. Only the 24 CRC bits that form k1 and k2 are built. A new context starts in the cycle after the previous context's last group, so groups of one context are contiguous.
 
-``kac_bloom`` holds up to four probe groups, one group per window row, so groups enter and tokens leave without shifting lanes. Each filter bank serves one read per cycle, and each half arbitrates independently: for each bank, the oldest probe (oldest row, then lowest lane) that still needs that bank wins, and a group being accepted may take a bank that the window leaves idle in that cycle. A probe is resolved when both of its bits have been read. The head row retires its probes in order in the cycle the data of its last read return, and retirement pauses while ``token_ready`` is low. A filter commit takes its bank in that cycle, and that bank's grant waits. The oldest probe always wins its banks, so the head row resolves within two cycles of reaching the head. The window sustains about 3.1 probes per cycle at full groups, measured by the filter unit testbench.
+``kac_bloom`` holds up to four probe groups, one group per window row, so groups enter and tokens leave without shifting lanes. Each filter bank serves one read per cycle, and each half arbitrates independently: for each bank, the oldest probe (oldest row, then lowest lane) that still needs that bank wins, and a group being accepted may take a bank that the window leaves idle in that cycle. A probe is resolved when both of its bits have been read. The head row retires its probes in lane order, each one in the cycle its last read returns or, if a lower lane is still waiting, together with that lane. Retirement pauses while ``token_ready`` is low. A row whose reads all returned before it reached the head retires in its first cycle at the head, and so does the empty last group of a context with no enabled length, which needs no read. A filter commit takes its bank in that cycle, and that bank's grant waits. The oldest probe always wins its banks, but probes of one row that need the same bank are read one per cycle. On an idle window the last of four probes whose k1 fall in one bank retires four cycles after its group is accepted, against one cycle for a single probe, and the last probe of a second such row retires four cycles after that of the first. The window sustains about 3.1 probes per cycle at full groups, measured by the filter unit testbench.
 
 ``kac_root`` pops one token per cycle. A positive token looks up its k1 in the visited set, where the set is cleared after each context's last token. A repeated k1 is dropped. Otherwise the k1 is recorded while the set has room, and the root entry is read. In the next cycle the entry is checked: a parity error sends an abort, and an invalid entry, a key-type mismatch or a threshold not below ``best`` drops the trie. The rest go to the walk as ``trie``. The last token of a context sends ``last``, after all of its positives. A root commit takes the RAM in its cycle, and the read waits one cycle.
 
@@ -142,7 +142,7 @@ Each dependent node read takes three cycles:
 
 Before each read the count is compared with the bound latched at admission, and a context whose count is not below it stops with the overrun flag. A parity error from a lane stops the context with the parity flag. A parity abort from the root unit is queued behind the tries that came before it, so the first error in search order is the one reported. A stopped context discards its queued tries and those that still arrive, and completes when its front end is done and its queue is drained. When a context's queue is empty and its front end is done, its table's ``WILDCARD`` register is loaded into the head register as one more queue entry. Its threshold is compared with the best when it starts, like any other trie, and it is searched when it is valid, its key type equals the context's and its threshold beats the best. Otherwise the lookup completes. Completions are taken one per cycle, and each frees its context at once.
 
-``kac_match`` decodes the word or pair into one rule layout with 128-bit prefixes and compares source and destination prefixes under their length masks, both port ranges, the protocol and the table ID, and checks parity. It holds each context's best rule and action, updated in the decide cycle, and forms the result on ``done``: the best rule and action when there is one and no error flag, and otherwise the default action latched at admission.
+``kac_match`` decodes the word or pair into one rule layout with 128-bit prefixes and compares source and destination prefixes under their length masks, both port ranges, the protocol and the table ID, and checks parity. For an IPv4 word only bits 31:0 of the key's address fields reach the prefix compare and the child choice, and lane 1 reads a key copy that holds no other address bits. It holds each context's best rule and action, updated in the decide cycle, and forms the result on ``done``: the best rule and action when there is one and no error flag, and otherwise the default action latched at admission.
 
 Return
 ------

@@ -91,8 +91,13 @@ module tb_kac_bloom;
   int unsigned probes_accepted;
   longint max_latency;
   real last_rate;
+  longint idle_latency;
   bit passed;
   bit failed;
+
+  // Acceptance and token cycles per context, for the directed timing cases
+  longint ctx_accept_cycle[NumCtx];
+  longint ctx_token_cycle[NumCtx];
 
   initial begin
     clk = 1'b0;
@@ -136,6 +141,7 @@ module tb_kac_bloom;
   // Record every probe of an accepted group
   task automatic record_group(input kac_probe_grp_t group);
     int unsigned probes;
+    ctx_accept_cycle[group.ctx] = cycle;
     probes = 0;
     for (int unsigned lane = 0; lane < NumProbes; lane++) begin
       if (group.probe[lane].valid) probes++;
@@ -258,6 +264,7 @@ module tb_kac_bloom;
              ));
       end
       chain = service;
+      ctx_token_cycle[rec.ctx] = cycle;
       if (cycle - rec.accept_cycle > max_latency) max_latency = cycle - rec.accept_cycle;
       void'(expected.pop_front());
       tokens_checked++;
@@ -533,6 +540,7 @@ module tb_kac_bloom;
     k1 = pair_k1[0];
     k2 = pair_k2[0];
     single_probe(k1, k2, '0, latency);
+    idle_latency = latency;
     $display("[%0d] group accepted to token: %0d cycles", cycle, latency);
     $display("FIGURE bloom_idle_latency group_to_token_cycles=%0d", latency);
     if (positives_seen == 0) fail("programmed pair probed negative");
@@ -554,6 +562,190 @@ module tb_kac_bloom;
         (32'd1 << (k2 % FilterWordW));
     single_probe(k1, k2, strobe, latency);
     $display("[%0d] commits in the acceptance cycle seen by the probe", cycle);
+  endtask
+
+  // Find a programmed pair whose k1 and k2 fall in the given banks
+  function automatic int unsigned find_pair(input int unsigned k1_bank, input int unsigned k2_bank,
+                                            input int unsigned skip);
+    int unsigned found;
+    found = 0;
+    for (int unsigned pair = 0; pair < ProgrammedPairs; pair++) begin
+      if (pair_k1[pair] >> 10 == k1_bank && pair_k2[pair] >> 10 == k2_bank) begin
+        if (found == skip) return pair;
+        found++;
+      end
+    end
+    $display("FAIL tb_kac_bloom: no programmed pair %0d in banks %0d and %0d", skip, k1_bank,
+             k2_bank);
+    $fatal(1, "no programmed pair");
+    return 0;
+  endfunction
+
+  // Group of positive probes, lane l in low bank k1_banks[l] and high bank k2_banks[l]
+  function automatic kac_probe_grp_t positive_group(
+      input int unsigned ctx, input int unsigned probes, input int unsigned k1_banks[NumProbes],
+      input int unsigned k2_banks[NumProbes]);
+    kac_probe_grp_t group;
+    int unsigned pair;
+    group = '0;
+    group.ctx = kac_ctx_t'(ctx);
+    group.last = 1'b1;
+    for (int unsigned lane = 0; lane < probes; lane++) begin
+      pair = find_pair(k1_banks[lane], k2_banks[lane], lane);
+      group.probe[lane].valid = 1'b1;
+      group.probe[lane].len = kac_len_t'(Ip4MaxLen - lane);
+      group.probe[lane].k1 = kac_hash_t'(pair_k1[pair]);
+      group.probe[lane].k2 = kac_hash_t'(pair_k2[pair]);
+    end
+    return group;
+  endfunction
+
+  // Last group of a context with no enabled length
+  function automatic kac_probe_grp_t empty_group(input int unsigned ctx);
+    kac_probe_grp_t group;
+    group = '0;
+    group.ctx = kac_ctx_t'(ctx);
+    group.last = 1'b1;
+    for (int unsigned lane = 0; lane < NumProbes; lane++) begin
+      group.probe[lane].len = kac_len_t'($urandom());
+      group.probe[lane].k1  = kac_hash_t'($urandom());
+      group.probe[lane].k2  = kac_hash_t'($urandom());
+    end
+    return group;
+  endfunction
+
+  // Offer groups back to back, one per cycle while the window has room
+  task automatic send_groups(input kac_probe_grp_t groups[$]);
+    foreach (groups[idx]) begin
+      grp = groups[idx];
+      grp_valid = 1'b1;
+      do @(negedge clk); while (!grp_fire_seen);
+    end
+    grp_valid = 1'b0;
+  endtask
+
+  // Wait for the window to empty
+  task automatic wait_retired(input string name);
+    longint start;
+    start = cycle;
+    while (expected.size() != 0) begin
+      if (cycle - start > 50)
+        fail($sformatf("%s: %0d probes never retired", name, expected.size()));
+      @(negedge clk);
+    end
+  endtask
+
+  // Check that a context retired a given number of cycles after another
+  task automatic expect_gap(input string name, input int unsigned ctx, input int unsigned after,
+                            input longint gap);
+    if (ctx_token_cycle[ctx] - ctx_token_cycle[after] != gap) begin
+      fail($sformatf(
+           "%s: context %0d retired %0d cycles after context %0d, expected %0d",
+           name,
+           ctx,
+           ctx_token_cycle[ctx] - ctx_token_cycle[after],
+           after,
+           gap
+           ));
+    end
+  endtask
+
+  // Rows that resolve before they reach the head, and four probes on one bank
+  task automatic retirement_cases();
+    int unsigned one_bank[NumProbes];
+    int unsigned spread[NumProbes];
+    int unsigned other[NumProbes];
+    kac_probe_grp_t groups[$];
+    longint latency;
+    longint held;
+    longint head_gap;
+    longint one_bank_latency;
+
+    for (int unsigned lane = 0; lane < NumProbes; lane++) begin
+      one_bank[lane] = 0;
+      spread[lane] = lane;
+      other[lane] = 1 + lane % (FilterBanksPerHalf - 1);
+    end
+    token_ready = 1'b1;
+    commit = '0;
+
+    // Time four probes whose k1 share a bank on an idle window
+    groups = {positive_group(0, NumProbes, one_bank, spread)};
+    send_groups(groups);
+    wait_retired("four k1 in one bank");
+    latency = ctx_token_cycle[0] - ctx_accept_cycle[0];
+    $display("[%0d] four probes with k1 in one bank: group accepted to token %0d cycles", cycle,
+             latency);
+    $display("FIGURE bloom_one_bank_group group_to_token_cycles=%0d", latency);
+    one_bank_latency = idle_latency + longint'(NumProbes) - 1;
+    if (latency != one_bank_latency) begin
+      fail($sformatf(
+           "four probes on one bank took %0d cycles, expected %0d", latency, one_bank_latency));
+    end
+
+    // Queue a second such row, which reaches the head with one read issued
+    groups = {
+      positive_group(1, NumProbes, one_bank, spread), positive_group(2, NumProbes, one_bank, spread)
+    };
+    send_groups(groups);
+    wait_retired("two rows with k1 in one bank");
+    head_gap = ctx_token_cycle[2] - ctx_token_cycle[1];
+    $display("[%0d] second row with k1 in one bank retired %0d cycles after the first", cycle,
+             head_gap);
+    $display("FIGURE bloom_one_bank_next_row retire_gap_cycles=%0d", head_gap);
+    expect_gap("second row on one bank", 2, 1, longint'(NumProbes));
+
+    // Resolve a row and an empty last group behind a slow head
+    groups = {
+      positive_group(3, NumProbes, one_bank, spread),
+      positive_group(4, FilterBanksPerHalf - 1, other, other),
+      empty_group(5)
+    };
+    send_groups(groups);
+    wait_retired("resolved rows behind a slow head");
+    expect_gap("resolved row", 4, 3, 1);
+    expect_gap("empty last group", 5, 4, 1);
+    $display("[%0d] resolved row and empty last group retired right after the head", cycle);
+
+    // Hold token ready low until every row has resolved
+    token_ready = 1'b0;
+    groups = {
+      positive_group(6, NumProbes, one_bank, spread),
+      positive_group(7, FilterBanksPerHalf - 1, other, other),
+      empty_group(8),
+      empty_group(9)
+    };
+    send_groups(groups);
+    repeat (2 * NumProbes) @(negedge clk);
+    held = cycle;
+    token_ready = 1'b1;
+    wait_retired("resolved rows under back-pressure");
+    if (ctx_token_cycle[6] != held) fail("head row did not retire when token ready returned");
+    expect_gap("resolved row after back-pressure", 7, 6, 1);
+    expect_gap("empty last group after back-pressure", 8, 7, 1);
+    expect_gap("second empty last group after back-pressure", 9, 8, 1);
+    $display("[%0d] resolved rows retired one per cycle once token ready returned", cycle);
+  endtask
+
+  // After reset no length is enabled, so every context sends only an empty last group
+  task automatic empty_after_reset();
+    kac_probe_grp_t groups[$];
+    apply_reset();
+    rst_n = 1'b1;
+    token_ready = 1'b1;
+    for (int unsigned ctx = 0; ctx < NumCtx; ctx++) groups.push_back(empty_group(ctx));
+    grp = groups[0];
+    grp_valid = 1'b1;
+    @(negedge clk);
+    if (!grp_fire_seen) fail("empty last group refused in the first cycle after reset");
+    groups = groups[1:$];
+    send_groups(groups);
+    wait_retired("empty last groups after reset");
+    for (int unsigned ctx = 1; ctx < NumCtx; ctx++) begin
+      expect_gap("empty last group after reset", ctx, ctx - 1, 1);
+    end
+    $display("[%0d] %0d empty last groups after reset retired one per cycle", cycle, NumCtx);
+    load_filter();
   endtask
 
   // Many probes on one bank of each half, one read per cycle
@@ -626,6 +818,8 @@ module tb_kac_bloom;
     load_filter();
 
     directed();
+    retirement_cases();
+    empty_after_reset();
 
     draw = DrawRandom;
     stall_pct = 0;

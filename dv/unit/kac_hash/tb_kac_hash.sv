@@ -7,6 +7,9 @@ module tb_kac_hash;
   localparam int unsigned HalfPeriod = 5;
   localparam int unsigned Timeout = 2000;
   localparam int unsigned IdleLatency = 2;
+  localparam logic [31:0] ZlibPoly = 32'hEDB8_8320;
+  localparam logic [31:0] ExampleCrc = 32'hCDBF_68F6;
+  localparam int unsigned KeysPerLength = 8;
 
   typedef struct {
     kac_table_t      table_id;
@@ -65,6 +68,10 @@ module tb_kac_hash;
   int unsigned               present_vec;
   logic           [MaxLen:1] present_len_vec;
   bit                        adm_taken;
+
+  // IPv4 vectors with upper address bits set, hashed by the testbench model
+  int unsigned               upper_first;
+  int unsigned               upper_count;
 
   // Statistics and phase controls
   longint                    cycle;
@@ -172,6 +179,131 @@ module tb_kac_hash;
       fail("vector file is empty");
     end
     $display("tb_kac_hash: loaded %0d vectors with %0d probes", vectors.size(), vector_len.size());
+  endtask
+
+  // CRC-32 of the hash message, byte by byte as zlib computes it
+  function automatic logic [31:0] spec_hash(kac_table_t table_id, kac_key_type_e key_type,
+                                            kac_addr_t src, int unsigned len);
+    logic        [  7:0] message[$];
+    logic        [127:0] addr;
+    logic        [ 31:0] state;
+    int unsigned         width;
+
+    // Build the message: table byte, masked address, length byte
+    width = (key_type == KeyIpv6) ? MaxLen : Ip4MaxLen;
+    addr  = (key_type == KeyIpv6) ? src : {96'b0, src[31:0]};
+    for (int unsigned pos = 0; pos + len < width; pos++) begin
+      addr[pos] = 1'b0;
+    end
+    message.push_back(8'(table_id));
+    for (int idx = int'(width / 8) - 1; idx >= 0; idx--) begin
+      message.push_back(addr[8*idx+:8]);
+    end
+    message.push_back(8'(len));
+
+    // Shift each byte in, least significant bit first
+    state = '1;
+    foreach (message[idx]) begin
+      state = state ^ {24'b0, message[idx]};
+      repeat (8) state = state[0] ? ((state >> 1) ^ ZlibPoly) : (state >> 1);
+    end
+    return ~state;
+  endfunction
+
+  // Check the model on the example message and on every zlib probe of the file
+  task automatic check_model();
+    logic [31:0] crc;
+    int unsigned lengths[$];
+
+    // Hash the example message 00 C0 A8 00 00 10, whose zlib CRC is CDBF68F6
+    crc = spec_hash(3'd0, KeyIpv4, {96'hFFFF_0000_1234_5678_9ABC_DEF0, 32'hC0A8_1234}, 16);
+    if (crc != ExampleCrc) begin
+      fail($sformatf("model CRC of the example message %08h, zlib gives %08h", crc, ExampleCrc));
+    end
+
+    foreach (vectors[idx]) begin
+      model_lengths(vectors[idx], lengths);
+      foreach (lengths[pos]) begin
+        crc =
+            spec_hash(vectors[idx].table_id, vectors[idx].key_type, vectors[idx].src, lengths[pos]);
+        if (crc != vector_crc[vectors[idx].first+pos]) begin
+          fail($sformatf(
+               "model CRC %08h differs from zlib %08h, vector %0d length %0d",
+               crc,
+               vector_crc[vectors[idx].first+pos],
+               idx,
+               lengths[pos]
+               ));
+        end
+      end
+    end
+    $display("tb_kac_hash: CRC model agrees with all %0d zlib probes", vector_crc.size());
+  endtask
+
+  // Append one vector whose CRCs come from the model
+  task automatic add_model_vector(kac_table_t table_id, kac_key_type_e key_type, kac_addr_t src,
+                                  logic [MaxLen:1] len_vec);
+    vector_t     vec;
+    int unsigned lengths[$];
+
+    vec.table_id = table_id;
+    vec.key_type = key_type;
+    vec.src      = src;
+    vec.len_vec  = len_vec;
+    vec.first    = vector_len.size();
+    model_lengths(vec, lengths);
+    vec.count = lengths.size();
+    foreach (lengths[pos]) begin
+      vector_len.push_back(kac_len_t'(lengths[pos]));
+      vector_crc.push_back(spec_hash(table_id, key_type, src, lengths[pos]));
+    end
+    vectors.push_back(vec);
+  endtask
+
+  // IPv4 keys whose upper 96 source bits are set, at every length
+  task automatic add_upper_vectors();
+    logic      [    95:0] upper;
+    logic      [    31:0] low;
+    logic      [MaxLen:1] len_vec;
+    kac_addr_t            src;
+
+    upper_first = vectors.size();
+    for (int unsigned len = 1; len <= Ip4MaxLen; len++) begin
+      for (int unsigned key = 0; key < KeysPerLength; key++) begin
+        // Pair a random low word with mapped, all-ones and random upper bits
+        low = $urandom();
+        case (key % 4)
+          0: upper = 96'h0000_0000_0000_FFFF;
+          1: upper = '1;
+          default: upper = {$urandom(), $urandom(), $urandom()};
+        endcase
+        len_vec = '0;
+        len_vec[len] = 1'b1;
+
+        // Enable noise above length 32 on odd keys, which an IPv4 table ignores
+        if (key % 2 == 1) begin
+          len_vec[MaxLen:Ip4MaxLen+1] = {$urandom(), $urandom(), $urandom()};
+        end
+        add_model_vector(kac_table_t'(key), KeyIpv4, {upper, low}, len_vec);
+
+        // Repeat the low word with the upper bits cleared
+        add_model_vector(kac_table_t'(key), KeyIpv4, {96'b0, low}, len_vec);
+      end
+    end
+
+    // Every length in one context
+    for (int unsigned table_id = 0; table_id < NumTables; table_id++) begin
+      len_vec = '0;
+      len_vec[Ip4MaxLen:1] = '1;
+      src = {$urandom(), $urandom(), $urandom(), $urandom()};
+      add_model_vector(kac_table_t'(table_id), KeyIpv4, src, len_vec);
+      len_vec[1] = 1'b0;
+      len_vec[Ip4MaxLen-1] = 1'b0;
+      add_model_vector(kac_table_t'(table_id), KeyIpv4, {96'h1 << table_id, 32'hFFFF_FFFF},
+                       len_vec);
+    end
+    upper_count = vectors.size() - upper_first;
+    $display("tb_kac_hash: added %0d IPv4 vectors with upper address bits", upper_count);
   endtask
 
   // Check one accepted group against the front context
@@ -449,6 +581,8 @@ module tb_kac_hash;
       ctx_busy[ctx] = 1'b0;
     end
     load_vectors();
+    check_model();
+    add_upper_vectors();
 
     repeat (3) @(negedge clk);
     rst_n = 1'b1;
@@ -466,6 +600,21 @@ module tb_kac_hash;
     if (latency_max > int'(IdleLatency)) begin
       fail($sformatf("idle latency %0d cycles, budget %0d", latency_max, IdleLatency));
     end
+
+    // IPv4 upper address bits, each length alone and all together
+    phase = "ipv4_upper";
+    $display("tb_kac_hash: IPv4 keys with upper address bits, lengths 1 to %0d", Ip4MaxLen);
+    for (int unsigned idx = upper_first; idx < upper_first + upper_count; idx++) begin
+      present(idx, 0);
+      drain();
+    end
+    ready_percent = 60;
+    for (int unsigned idx = upper_first; idx < upper_first + upper_count; idx++) begin
+      present(idx, 20);
+    end
+    drain();
+    ready_percent = 100;
+    $display("tb_kac_hash: %0d IPv4 contexts with upper address bits checked", upper_count);
 
     // Back-to-back contexts with no back-pressure
     phase = "stream";
