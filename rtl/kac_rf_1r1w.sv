@@ -14,7 +14,9 @@ module kac_rf_1r1w #(
     input logic [IndexW-1:0] waddr_i,
     input logic [ Width-1:0] wdata_i,
 
-    // Read port, data in the next cycle
+    // Read port, data in the next cycle and held until the next read. A read
+    // of the address written in the same cycle returns the old word, as the
+    // fakeregfile macro does when both ports share one clock.
     input  logic              re_i,
     input  logic [IndexW-1:0] raddr_i,
     output logic [ Width-1:0] rdata_o
@@ -93,13 +95,13 @@ module kac_rf_1r1w #(
   logic [Width-1:0] mem[Depth];
   logic [Width-1:0] rdata_q;
 
-  // Model a read of the word being written as undefined
+  // Write and read, where a read of the word being written returns the old word
   always_ff @(posedge clk_i) begin
     if (we_i) begin
       mem[waddr_i] <= wdata_i;
     end
     if (re_i) begin
-      rdata_q <= (we_i && waddr_i == raddr_i) ? 'x : mem[raddr_i];
+      rdata_q <= mem[raddr_i];
     end
   end
 

@@ -1638,6 +1638,229 @@ module tb_kac_walk;
     wait_idle("overrun starts meeting root transfers");
   endtask
 
+  // Register file wrapper and macro model driven alike, both checked against the old-word rule
+  logic        rf_we;
+  logic [ 4:0] rf_waddr;
+  logic [45:0] rf_wdata;
+  logic        rf_re;
+  logic [ 4:0] rf_raddr;
+  logic [45:0] rf_wrapper_rdata;
+  logic [45:0] rf_macro_rdata;
+  logic [45:0] rf_shadow        [32];
+  logic [31:0] rf_written;
+  logic        rf_check;
+  logic [45:0] rf_expected;
+
+  kac_rf_1r1w #(
+      .Depth(32),
+      .Width(46)
+  ) u_rf (
+      .clk_i  (clk_i),
+      .we_i   (rf_we),
+      .waddr_i(rf_waddr),
+      .wdata_i(rf_wdata),
+      .re_i   (rf_re),
+      .raddr_i(rf_raddr),
+      .rdata_o(rf_wrapper_rdata)
+  );
+
+  fakeregfile_32x46 u_rf_macro (
+      .rclk     (clk_i),
+      .ren_in   (rf_re),
+      .raddr_in (rf_raddr),
+      .rdata_out(rf_macro_rdata),
+      .wclk     (clk_i),
+      .wen_in   (rf_we),
+      .waddr_in (rf_waddr),
+      .wdata_in (rf_wdata),
+      .wmask_in ('1)
+  );
+
+  always @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      rf_we <= 1'b0;
+      rf_re <= 1'b0;
+      rf_waddr <= '0;
+      rf_raddr <= '0;
+      rf_wdata <= '0;
+      rf_written = '0;
+      rf_check   = 1'b0;
+    end else begin
+      // Check the data of the last read, which both must hold until the next
+      if (rf_check) begin
+        if (rf_wrapper_rdata !== rf_expected) begin
+          error($sformatf(
+                "register file wrapper read %h, expected %h", rf_wrapper_rdata, rf_expected));
+        end
+        if (rf_macro_rdata !== rf_expected) begin
+          error($sformatf(
+                "register file macro model read %h, expected %h", rf_macro_rdata, rf_expected));
+        end
+      end
+
+      // Expect the old word from a read that meets a write of its address
+      if (rf_re) begin
+        rf_expected = rf_shadow[rf_raddr];
+        rf_check = rf_written[rf_raddr];
+        if (rf_we && rf_waddr == rf_raddr && rf_check) cover_hit("rf_read_during_write");
+      end
+      if (rf_we) begin
+        rf_shadow[rf_waddr]  = rf_wdata;
+        rf_written[rf_waddr] = 1'b1;
+      end
+
+      // Draw the next accesses, with one address shared a third of the time
+      rf_we <= chance(60);
+      rf_re <= chance(60);
+      rf_waddr <= 5'($urandom);
+      rf_raddr <= 5'($urandom);
+      rf_wdata <= {14'($urandom), $urandom};
+      if (chance(33)) begin
+        logic [4:0] shared;
+        shared = 5'($urandom);
+        rf_waddr <= shared;
+        rf_raddr <= shared;
+      end
+    end
+  end
+
+  // Root transfers that meet a refill of their context's queue, read from the pool because
+  // the ports show no refill. Phases are the read cycle, the data return and the cycle after.
+  localparam int unsigned MeetPhases = 3;
+  localparam int unsigned MeetLists = 4;
+  int unsigned meet_count[MeetPhases][MeetLists];
+  int unsigned meet_wait_count = 0;
+  int unsigned refill_list[NumCtx];
+  logic [NumCtx-1:0] refill_return;
+  logic [NumCtx-1:0] refill_after;
+
+  function automatic int unsigned list_bin(int unsigned entries);
+    return (entries >= MeetLists) ? MeetLists - 1 : (entries == 0) ? 0 : entries - 1;
+  endfunction
+
+  always @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      refill_return = '0;
+      refill_after  = '0;
+    end else begin
+      for (int unsigned c = 0; c < NumCtx; c++) begin
+        logic arrive;
+        logic refill;
+        int unsigned listed;
+        arrive = trie_valid && trie_ready && trie.has_trie && (trie.ctx == kac_ctx_t'(c));
+        refill = u_walk.u_pool.fill_d[c];
+        listed = int'(u_walk.u_pool.length_q[c]) - int'(u_walk.u_pool.head_valid_q[c]) -
+            int'(u_walk.u_pool.fill_q[c]);
+
+        // Count the arrivals by refill phase and by list length at the refill
+        if (arrive) begin
+          if (refill) meet_count[0][list_bin(listed)]++;
+          if (refill_return[c]) meet_count[1][refill_list[c]]++;
+          if (refill_after[c]) meet_count[2][refill_list[c]]++;
+          if (u_walk.start_on[c] && !u_walk.head_valid[c] && u_walk.queued[c]) meet_wait_count++;
+        end
+
+        refill_after[c]  = refill_return[c];
+        refill_return[c] = refill;
+        if (refill) refill_list[c] = list_bin(listed);
+      end
+    end
+  end
+
+  // Tries sent back to back for one context, swept across the refills of its queue
+  task automatic phase_refill_meet();
+    kac_key_t k;
+    tb_rule_t r;
+    tb_rule_t rules[$];
+    tb_trie_t firsts[$];
+    tb_trie_t shorts[$];
+    tb_trie_t wild;
+    tb_item_t items[$];
+    int unsigned order[$];
+    int unsigned first;
+    int unsigned lookups;
+    begin_phase("root transfers meeting queue refills");
+    k = random_key();
+    cfg[5].key_type <= KeyIpv4;
+
+    // Build a first trie of three reads without a match, and one of one read with a match
+    rules.delete();
+    for (int unsigned i = 0; i < 3; i++) begin
+      r = plain_rule(900 + i, 5, k, 0);
+      r.proto_any = 1'b0;
+      r.proto = k.proto + 8'd1;
+      rules.push_back(r);
+    end
+    firsts.push_back('{v6: 1'b0, root: put_node(1'b0, rules, 1'b0, Null, Null, Null, 0),
+                     threshold: 12'd900});
+    rules = {plain_rule(400, 5, k, 0)};
+    firsts.push_back('{v6: 1'b0, root: put_node(1'b0, rules, 1'b1, Null, Null, Null, 0),
+                     threshold: 12'd400});
+
+    // Build one-read tries without a match, half of them beaten by rule 400
+    for (int unsigned i = 0; i < 12; i++) begin
+      r = plain_rule((i % 2 == 0) ? 500 + i : 300 + i, 5, k, 0);
+      r.proto_any = 1'b0;
+      r.proto = k.proto + 8'd1;
+      rules = {r};
+      shorts.push_back('{v6: 1'b0, root: put_node(1'b0, rules, 1'b1, Null, Null, Null, 0),
+                       threshold: r.id});
+    end
+
+    // Build one matching short trie and the wildcard trie
+    rules = {plain_rule(250, 5, k, 0)};
+    shorts.push_back('{v6: 1'b0, root: put_node(1'b0, rules, 1'b1, Null, Null, Null, 0),
+                     threshold: 12'd250});
+    rules = {plain_rule(100, 5, k, 0)};
+    wild  = '{v6: 1'b0, root: put_node(1'b0, rules, 1'b1, Null, Null, Null, 0), threshold: 12'd100};
+    wait_commits();
+    set_wild(5, 1'b1, 1'b0, wild.root, wild.threshold);
+    repeat (2) @(posedge clk_i);
+
+    // Run the sweep one lookup at a time, then with lookups overlapping
+    for (int pass = 0; pass < 2; pass++) begin
+      lookups = 0;
+      for (first = 0; first < firsts.size(); first++) begin
+        for (int unsigned ahead = 0; ahead < 6; ahead++) begin
+          for (int unsigned delay = 3; delay < 27; delay++) begin
+            order.delete();
+            foreach (shorts[i]) order.push_back(i);
+            order.shuffle();
+            items.delete();
+            items.push_back(item(1'b1, firsts[first].root, firsts[first].threshold, 1'b0, 1'b0));
+            for (int unsigned i = 0; i < ahead + 3 + delay % 2; i++) begin
+              items.push_back(item(
+                              1'b1, shorts[order[i]].root, shorts[order[i]].threshold, 1'b0, 1'b0));
+            end
+            if (delay % 4 == 0) items[items.size()-1].last = 1'b1;
+            else items.push_back(item(1'b0, Null, 12'd0, 1'b0, 1'b1));
+            add_lookup(5, k, items, 8191, delay % 3);
+            hold_item(lk_count - 1, 1 + ahead, delay);
+            lookups++;
+            if (pass == 0) begin
+              while (pending.size() > 0 || outstanding > 0) @(posedge clk_i);
+              repeat (2) @(posedge clk_i);
+            end
+          end
+        end
+      end
+      wait_idle($sformatf("queue refill pass %0d, %0d lookups", pass, lookups));
+    end
+
+    // Every refill phase must have met an arriving trie at every list length
+    for (int unsigned phase = 0; phase < MeetPhases; phase++) begin
+      for (int unsigned list = 0; list < MeetLists; list++) begin
+        $display("  refill phase %0d, %0d%s listed: %0d arrivals", phase, list + 1,
+                 (list == MeetLists - 1) ? " or more" : "", meet_count[phase][list]);
+        if (meet_count[phase][list] == 0) begin
+          error($sformatf("no trie arrived in refill phase %0d with %0d listed", phase, list + 1));
+        end
+      end
+    end
+    $display("  arrivals while a start waits on a refill: %0d", meet_wait_count);
+    if (meet_wait_count == 0) error("no trie arrived while a start waited on a refill");
+  endtask
+
   string required[$];
 
   initial begin
@@ -1691,6 +1914,9 @@ module tb_kac_walk;
     // Overrun starts that meet an arriving trie or the last transfer
     phase_overrun_meet();
 
+    // Back-to-back tries for one context across every refill phase
+    phase_refill_meet();
+
     // Every lookup completed exactly once
     for (int unsigned id = 0; id < lk_count; id++) begin
       if (lk_done_count[id] != 1) begin
@@ -1731,7 +1957,8 @@ module tb_kac_walk;
       "read_gap3",
       "trie_backpressure",
       "two_lanes",
-      "root_drop"
+      "root_drop",
+      "rf_read_during_write"
     };
     foreach (cover_count[name]) $display("  cover %-22s %0d", name, cover_count[name]);
     foreach (required[i]) begin
