@@ -505,7 +505,9 @@ Epochs
 
 The commit epoch is a 16-bit counter that advances by one with every accepted commit and every write to a table register, including writes that change nothing. Staging writes do not advance it. Each accepted key records the commit epoch current in its acceptance cycle. A key accepted in the cycle where the epoch advances records the old value.
 
-The drain epoch is the epoch recorded by the oldest key whose result has not yet left the block, or the commit epoch when no result is outstanding. Compare epochs modulo 2^16: epoch A has reached epoch B when (A - B) mod 2^16 is below 2^15.
+The drain epoch is the epoch recorded by the oldest key whose result has not yet left the block, or the commit epoch when no result is outstanding.
+
+Both epochs wrap from 65,535 to 0, so compare them modulo 2^16. Epoch A has reached epoch B when (A - B) mod 2^16 is below 2^15. The comparison is exact only while the commit epoch is less than 2^15 steps ahead of the drain epoch, and a lookup whose result is held on the result bus holds the drain epoch back for as long as it waits. Before you make n further commits or table-register writes, check that (``COMMIT_EPOCH`` - ``DRAIN_EPOCH``) mod 2^16 + n is below 2^15, and wait for results to leave if it is not. Otherwise a drain epoch that is still short of the epoch E of an update (step 4 below) can read as having reached it, and words that lookups still use would be reclaimed. Step 5 must also read the drain epoch before 2^15 further epoch steps have been made after E, because a drain epoch that is 2^15 or more steps past E reads as not yet reached.
 
 Updates
 -------

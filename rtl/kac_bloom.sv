@@ -481,6 +481,36 @@ module kac_bloom
     end
     `KAC_ASSERT(flight_not_needed, (flight_q[half] & need_q[half]) == '0)
   end
+
+  // Find a filter commit that meets a read of the same word
+  logic commit_meets_read;
+
+  always_comb begin
+    commit_meets_read = 1'b0;
+    for (int unsigned half = 0; half < Halves; half++) begin
+      for (int unsigned bank = 0; bank < FilterBanksPerHalf; bank++) begin
+        for (int unsigned row = 0; row < Rows; row++) begin
+          for (int unsigned lane = 0; lane < Lanes; lane++) begin
+            commit_meets_read |= commit_hit[half][bank] && request[half][bank][row][lane] &&
+                (index[half][row][lane][FilterBitW+:FilterRowW] == commit_i.index[FilterRowW-1:0]);
+          end
+        end
+        for (int unsigned lane = 0; lane < Lanes; lane++) begin
+          logic [HashW-1:FilterBitW] probe_word;
+          probe_word = (half == 1) ? grp_i.probe[lane].k2[HashW-1:FilterBitW] :
+              grp_i.probe[lane].k1[HashW-1:FilterBitW];
+          commit_meets_read |= commit_hit[half][bank] && grp_fire && grp_i.probe[lane].valid &&
+              (probe_word == {bank_t'(bank), commit_i.index[FilterRowW-1:0]});
+        end
+      end
+    end
+  end
+
+  // Bank conflict replays, one per half
+  `KAC_COVER(fe_filter_replay_k1, |window_any[0])
+  `KAC_COVER(fe_filter_replay_k2, |window_any[1])
+
+  `KAC_COVER(host_commit_read_filter, commit_meets_read)
 `endif
 
 endmodule

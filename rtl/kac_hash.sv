@@ -352,6 +352,8 @@ module kac_hash
 
   `KAC_ASSERT(AdmNotOpen, start |-> !open_q[adm_i.ctx])
   `KAC_ASSERT(GrpOpen, grp_valid_o |-> open_q[grp_o.ctx])
+
+  `KAC_COVER(fe_ipv6_all_lengths, start && adm_i.key_type == KeyIpv6 && &start_vec)
 `endif
 
 endmodule

@@ -232,4 +232,6 @@ module kac_keyq
   `KAC_ASSERT(AdmNoOverflow, accept |-> adm_count_q < AdmCountW'(NumCtx) || adm_pop)
   `KAC_ASSERT(AdmPerContext, 32'(adm_count_q) + $countones(free_q) <= NumCtx)
 
+  `KAC_COVER(flow_contexts_all_busy, free_q == '0)
+
 endmodule

@@ -324,4 +324,51 @@ module kac_match
   `KAC_ASSERT_KNOWN(done_valid_known, done_i.valid)
   `KAC_ASSERT_KNOWN(alloc_valid_known, alloc_i.valid)
 
+`ifndef SYNTHESIS
+  logic [NumLanes-1:0] prio_end_match;
+  logic [NumLanes-1:0] prio_end_id;
+  logic [NumLanes-1:0] list_end_match;
+  logic [NumLanes-1:0] list_end_id;
+  logic [NumLanes-1:0] list_end_null;
+  logic [NumLanes-1:0] depth_w;
+
+  // Classify how each word read ends its trie or list
+  for (genvar lane = 0; lane < NumLanes; lane++) begin : gen_lane_cover
+    logic word_ok;
+    logic prio;
+    logic matched;
+    logic beats;
+
+    assign word_ok = lane_req_i[lane].valid && !gen_lane[lane].parity_error;
+    assign prio = gen_lane[lane].node.prio;
+    assign matched = gen_lane[lane].matched;
+    assign beats = gen_lane[lane].beats;
+    assign prio_end_match[lane] = word_ok && prio && matched && beats;
+    assign prio_end_id[lane] = word_ok && prio && !matched && !beats;
+    assign list_end_match[lane] = word_ok && !prio && matched && beats;
+    assign list_end_id[lane] = word_ok && !prio && !matched && !beats;
+    assign list_end_null[lane] = word_ok && !prio && !matched && beats && kac_ptr_null(
+        gen_lane[lane].node.next
+    );
+    assign depth_w[lane] = word_ok && (lane_req_i[lane].depth ==
+                                       (gen_lane[lane].ipv6 ? kac_len_t'(MaxLen) : kac_len_t'(Ip4MaxLen)));
+  end
+
+  // Trie and list ends
+  `KAC_COVER(walk_prio_end_match, |prio_end_match)
+  `KAC_COVER(walk_prio_end_id, |prio_end_id)
+  `KAC_COVER(walk_list_end_match, |list_end_match)
+  `KAC_COVER(walk_list_end_id, |list_end_id)
+  `KAC_COVER(walk_list_end_null, |list_end_null)
+  `KAC_COVER(walk_depth_w, |depth_w)
+
+  // Node parity by bank and pair word
+  `KAC_COVER(err_node_parity_bank0, lane_req_i[0].valid && !gen_lane[0].ipv6 && (^lane_word_i[0]))
+  `KAC_COVER(err_node_parity_bank1, lane_req_i[1].valid && (^lane_word_i[1]))
+  `KAC_COVER(err_node_parity_pair_word0,
+             lane_req_i[0].valid && gen_lane[0].ipv6 && (^lane_word_i[0]))
+  `KAC_COVER(err_node_parity_pair_word1,
+             lane_req_i[0].valid && gen_lane[0].ipv6 && (^lane_word_i[1]))
+`endif
+
 endmodule

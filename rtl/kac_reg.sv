@@ -546,6 +546,12 @@ module kac_reg
   `KAC_ASSERT_KNOWN(commit_valid_known, commit_o.valid)
   `KAC_COVER(axi_read_write_together, wr_fire && rd_fire)
   `KAC_COVER(commit_out_of_range, wr_fire && wr_addr.sel == SelCommit && !commit_in_range)
+
+  // Commit targets
+  `KAC_COVER(host_commit_node0, commit_o.valid && commit_o.target == CommitNode0)
+  `KAC_COVER(host_commit_node1, commit_o.valid && commit_o.target == CommitNode1)
+  `KAC_COVER(host_commit_root, commit_o.valid && commit_o.target == CommitRoot)
+  `KAC_COVER(host_commit_filter, commit_o.valid && commit_o.target == CommitFilter)
 `endif
 
 endmodule

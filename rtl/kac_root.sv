@@ -364,6 +364,59 @@ module kac_root
   `KAC_ASSERT(last_once_in, (last_in & last_pending_q & ~last_out) == '0)
   `KAC_ASSERT(last_once_out, (last_out & ~last_pending_q) == '0)
   `KAC_ASSERT(ctx_in_order, trie_fire && ctx_open_q |-> trie_o.ctx == ctx_open_id_q)
+
+  // Count positive lengths per key
+  logic [LenW:0] positives_q;
+  logic [LenW:0] positives_now;
+  logic          key_closed;
+
+  // Tokens of one cycle come from one window row, so they belong to one context
+  always_comb begin
+    positives_now = positives_q;
+    key_closed = 1'b0;
+    for (int unsigned lane = 0; lane < NumProbes; lane++) begin
+      positives_now += (LenW + 1)'(token_i[lane].valid && token_i[lane].positive);
+      key_closed |= token_i[lane].valid && token_i[lane].last;
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      positives_q <= '0;
+    end else begin
+      positives_q <= key_closed ? '0 : positives_now;
+    end
+  end
+
+  // Positive lengths per key
+  `KAC_COVER(fe_positive_lengths_0, key_closed && positives_now == 0)
+  `KAC_COVER(fe_positive_lengths_1, key_closed && positives_now == 1)
+  `KAC_COVER(fe_positive_lengths_2_to_4, key_closed && positives_now inside {[2 : 4]})
+  `KAC_COVER(fe_positive_lengths_5_to_16, key_closed && positives_now inside {[5 : 16]})
+  `KAC_COVER(fe_positive_lengths_over_16, key_closed && positives_now > 16)
+
+  // Visited set
+  `KAC_COVER(fe_repeated_k1_dropped, pop && head.positive && repeated)
+  `KAC_COVER(fe_visited_full, pop && needs_read && visited_full)
+
+  // Root entry checks
+  `KAC_COVER(fe_root_invalid, check_valid_q && check_read_q && !parity_error && !entry.valid)
+  `KAC_COVER(
+      fe_root_other_type,
+      check_valid_q && check_read_q && !parity_error && entry.valid && entry.key_type != check_key_type_q)
+  `KAC_COVER(
+      fe_root_beaten,
+      check_valid_q && check_read_q && !parity_error && entry.valid && entry.key_type == check_key_type_q && !kac_beats(
+      entry.threshold, best_i[check_ctx_q]))
+  `KAC_COVER(err_root_parity_valid,
+             check_valid_q && parity_error && entry.valid && entry.key_type == check_key_type_q)
+  `KAC_COVER(err_root_parity_other_type,
+             check_valid_q && parity_error && entry.valid && entry.key_type != check_key_type_q)
+
+  // A commit holds back a read of the same entry
+  `KAC_COVER(
+      host_commit_read_root,
+      root_commit && !fifo_empty && needs_read && check_room && head.k1 == commit_i.index[RootIdxW-1:0])
 `endif
 
 endmodule

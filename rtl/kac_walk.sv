@@ -729,6 +729,9 @@ module kac_walk
   `KAC_ASSERT(read_banks_a, banks_ok)
   `KAC_ASSERT(live_state_a, live_q == busy)
 
+  // An idle context holds no trie, so the pool is empty once every context is idle
+  `KAC_ASSERT(idle_queue_a, (queued & ~busy) == '0)
+
 `ifdef FORMAL
   always_comb begin
     if (rst_ni) begin
@@ -741,6 +744,67 @@ module kac_walk
       assert (banks_ok);
     end
   end
+`endif
+
+  // Keep the cover points out of the formal runs, whose cover task would have to reach them all
+  // at the reduced sizes of the proof
+`ifndef FORMAL
+  logic [NumCtx-1:0] trie_skipped;
+  logic [NumCtx-1:0] wild_searched;
+  logic [NumCtx-1:0] wild_skipped;
+  logic [NumCtx-1:0] overrun_at_bound;
+  logic              trie_discarded;
+
+  // Classify each trie start
+  for (genvar c = 0; c < NumCtx; c++) begin : g_cover
+    logic live_start;
+    logic beaten;
+
+    assign live_start = start_on[c] && g_start[c].cand && !kac_ptr_null(g_start[c].cand_ptr);
+    assign beaten = !kac_beats(g_start[c].cand_threshold, g_start[c].cand_best);
+    assign trie_skipped[c] = live_start && !wild_done_q[c] && beaten;
+    assign wild_searched[c] = live_start && wild_done_q[c] && (start_result[c] == StartLoad);
+    assign wild_skipped[c] = live_start && wild_done_q[c] && beaten;
+    assign overrun_at_bound[c] = overrun_d[c] && !overrun_q[c] && (bound_q[c] != '0) &&
+        (reads_q[c] == (BoundW + 1)'(bound_q[c]));
+  end
+
+  // A stopped context drops an arriving trie or one from its queue
+  assign trie_discarded = (trie_fire && trie_i.has_trie &&
+                           (stopped[trie_i.ctx] || abort_q[trie_i.ctx] || flush[trie_i.ctx])) ||
+      |(load_sel & stopped);
+
+  // Tries and the wildcard trie
+  `KAC_COVER(walk_trie_skipped_by_best, |trie_skipped)
+  `KAC_COVER(walk_wild_searched, |wild_searched)
+  `KAC_COVER(walk_wild_skipped, |wild_skipped)
+  `KAC_COVER(walk_wild_invalid, |wild_sel && !wild.valid)
+  `KAC_COVER(walk_wild_other_type,
+             |wild_sel && wild.valid && (wild.key_type != info[wild_ctx].key_type))
+
+  // Pool and banks
+  `KAC_COVER(walk_pool_full, trie_valid_i && !trie_ready_o)
+  `KAC_COVER(walk_both_banks, |grant[0] && |grant[1] && !grant_ipv6)
+  `KAC_COVER(walk_pair_ipv4_contend, |(ready & ipv6) && |(ready & ~ipv6) && (bank_busy == 2'b00))
+
+  // Errors
+  `KAC_COVER(err_overrun_at_bound, |overrun_at_bound)
+  `KAC_COVER(err_stopped_discards_trie, trie_discarded)
+
+  // A commit holds back a read of the same word
+  logic commit_meets_read;
+
+  always_comb begin
+    commit_meets_read = 1'b0;
+    for (int unsigned c = 0; c < NumCtx; c++) begin
+      for (int unsigned b = 0; b < 2; b++) begin
+        commit_meets_read |= bank_busy[b] && ready[c] && (ipv6[c] || (bank[c] == 1'(b))) &&
+            (walk[c].ptr.addr == commit_i.index);
+      end
+    end
+  end
+
+  `KAC_COVER(host_commit_read_node, commit_meets_read)
 `endif
 `endif
 

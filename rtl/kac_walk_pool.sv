@@ -396,6 +396,54 @@ module kac_walk_pool
   `KAC_ASSERT(pool_links_a, &link_ok)
   `KAC_ASSERT(pool_requests_a, requests_ok)
 
+  // Check that the pool holds nothing once no context has a queue
+  logic drained_ok;
+
+  assign drained_ok = (queued_o != '0) || ((used_q == '0) && (&free_q) && (step_q == '0));
+
+  `KAC_ASSERT(pool_drained_a, drained_ok)
+
+`ifndef FORMAL
+  // Mirror every queue in push order, apart from the links and the heads
+  entry_t expected_q[NumCtx][$];
+  logic [NumCtx-1:0] order_ok;
+  logic [NumCtx-1:0] mirror_ok;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      for (int unsigned c = 0; c < NumCtx; c++) begin
+        expected_q[c].delete();
+      end
+    end else begin
+      for (int unsigned c = 0; c < NumCtx; c++) begin
+        if ((pop_i[c] || (load[c] && stop_i[c])) && (expected_q[c].size() > 0)) begin
+          void'(expected_q[c].pop_front());
+        end
+        if (push_ctx[c]) begin
+          expected_q[c].push_back(push_entry);
+        end
+        if (wild_sel[c] && wild_ok_i) begin
+          expected_q[c].push_back('{ptr: wild_ptr_i, threshold: wild_threshold_i});
+        end
+      end
+    end
+  end
+
+  // Compare each pop with the oldest entry pushed. An entry that is lost,
+  // repeated or overtaken fails here.
+  always_comb begin
+    for (int unsigned c = 0; c < NumCtx; c++) begin
+      entry_t head;
+      head = '{ptr: head_ptr_o[c], threshold: head_threshold_o[c]};
+      order_ok[c] = !pop_i[c] || ((expected_q[c].size() > 0) && (expected_q[c][0] == head));
+      mirror_ok[c] = queued_o[c] == (expected_q[c].size() > 0);
+    end
+  end
+
+  `KAC_ASSERT(pool_order_a, &order_ok)
+  `KAC_ASSERT(pool_mirror_a, &mirror_ok)
+`endif
+
 `ifdef FORMAL
   always_comb begin
     if (rst_ni) begin

@@ -66,14 +66,17 @@ def preview(tables, rules, extra=None):
 
 
 def emit(out, name, tables, versions, keys, extra=None, readback=False, faults=None,
-         reads=True, stats=None):
-    """Build, write and cross-check one case."""
+         reads=True, stats=None, forms=None):
+    """Build, write and cross-check one case.
+
+    forms maps a version to its publish form, as in kac_tables.build_program.
+    """
     directory = os.path.join(out, name)
     os.makedirs(directory, exist_ok=True)
     for stale in os.listdir(directory):
         os.remove(os.path.join(directory, stale))
     builder, program, reports = kt.build_program(tables, versions, readback=readback,
-                                                 extra=extra)
+                                                 extra=extra, forms=forms)
     kt.write_tables(os.path.join(directory, "tables.txt"), tables)
     kt.write_rules(os.path.join(directory, "rules.txt"), versions[0])
     for version in range(1, len(versions)):
@@ -617,6 +620,308 @@ def case_many_tries(out):
          stats=["10 nested source prefixes per key, longest prefix lowest priority"])
 
 
+def with_upper_bits(rng, key):
+    """Fill the 96 unused bits above each IPv4 address of key, never with zeros."""
+    modes = ["random", "random", "mapped", "mapped", "ones", "lowest", "highest", "single"]
+    fields = []
+    for _ in range(2):
+        mode = rng.choice(modes)
+        if mode == "random":
+            upper = rng.getrandbits(96) or 1
+        elif mode == "mapped":
+            upper = 0xFFFF
+        elif mode == "ones":
+            upper = (1 << 96) - 1
+        elif mode == "lowest":
+            upper = 1
+        elif mode == "highest":
+            upper = 1 << 95
+        else:
+            upper = 1 << rng.randrange(96)
+        fields.append(upper << 32)
+    low = key & ~((1 << 128) - 1 << 168) & ~((1 << 128) - 1 << 40)
+    src, dst = key >> 168 & 0xFFFFFFFF, key >> 40 & 0xFFFFFFFF
+    return low | (fields[0] | src) << 168 | (fields[1] | dst) << 40
+
+
+def edge_rules(rng, table, count):
+    """Rules with /1 and /32 source prefixes crossed with /32 and /1 destinations."""
+    rules = []
+    for position in range(count):
+        slen, dlen = [(1, 32), (32, 1), (1, 1), (32, 32), (1, 0), (0, 1), (0, 32)][position % 7]
+        dport = ANY if rng.random() < 0.5 else (rng.choice(rs.COMMON_PORTS),) * 2
+        rules.append(rule(position, table, kt.IPV4, rng.getrandbits(32), slen,
+                          rng.getrandbits(32), dlen, dport=dport,
+                          proto=None if dport == ANY else rs.PROTO_TCP))
+    return rules
+
+
+def interleave(rng, ordered, extra, first_id):
+    """Insert extra rules at random ranks of ordered, then number them from first_id."""
+    merged = list(ordered)
+    for item in extra:
+        merged.insert(rng.randrange(len(merged) + 1), item)
+    return [item._replace(rid=first_id + rank) for rank, item in enumerate(merged)]
+
+
+def case_ipv4_upper_bits(out):
+    rng = random.Random("ipv4_upper_bits")
+    tables = {table: cfg(table, kt.IPV4) for table in (1, 2, 4, 6)}
+
+    # Nest source prefixes of every length in table 1
+    nested = []
+    for _ in range(4):
+        base = rng.getrandbits(32)
+        for length in range(1, 33):
+            dport = ANY if rng.random() < 0.4 else (rng.choice(rs.COMMON_PORTS),) * 2
+            nested.append(rule(0, 1, kt.IPV4, base, length, rng.getrandbits(32),
+                               rng.choice([0, 1, 16, 24, 32]), dport=dport,
+                               proto=None if dport == ANY else rs.PROTO_TCP))
+    rng.shuffle(nested)
+    rules = [item._replace(rid=position) for position, item in enumerate(nested)]
+
+    # Fill the other tables with ACL, random and edge-length rules
+    acl = rs.acl_rules("ipv4_upper_bits-2", 300, 2, 0)
+    rules += interleave(rng, acl, edge_rules(rng, 2, 42), 200)
+    rules += rs.random_rules("ipv4_upper_bits-4", 200, 4, 600)
+    rules += interleave(rng, [], edge_rules(rng, 6, 49), 900)
+    lengths = {item.slen for item in rules if item.table == 1}
+    if lengths != set(range(1, 33)):
+        raise ks.CaseError("ipv4_upper_bits: table 1 lacks a source length")
+
+    # Draw keys and set their upper bits
+    plain = keys_from("ipv4_upper_bits-keys", rules, tables, 1200)
+    for item in rules:
+        if item.table in (1, 6) or item.slen in (1, 32) or item.dlen in (1, 32):
+            plain += [(item.table, rs.key_in_rule(rng, item)) for _ in range(2)]
+    keys = [(table, with_upper_bits(rng, key)) for table, key in plain]
+
+    # Count the hits that a leak into the prefix compare would change
+    index = ks.FieldIndex(rules)
+    prefixed = 0
+    for table, key in keys:
+        if key >> 200 & (1 << 96) - 1 == 0 or key >> 72 & (1 << 96) - 1 == 0:
+            raise ks.CaseError("ipv4_upper_bits: a key has zero upper bits")
+        found = index.search(table, key, kt.IPV4)
+        if found is not None and (found.slen or found.dlen):
+            prefixed += 1
+    if prefixed < len(keys) // 3:
+        raise ks.CaseError(f"ipv4_upper_bits: only {prefixed} keys hit a prefixed rule")
+    emit(out, "ipv4_upper_bits", tables, [rules], keys,
+         stats=[f"{len(keys)} keys, every one with non-zero upper bits in both addresses",
+                f"{prefixed} keys hit a rule with a source or destination prefix",
+                "table 1 enables all 32 source lengths"])
+
+
+def trie_nodes(builder, key):
+    """Return (node, depth, path, floor) for every node of a placed trie.
+
+    floor is the highest rule ID that a rule added at or below the node must
+    exceed: the trie's threshold and every priority rule from the root down
+    to the node.
+    """
+    trie = builder.tries[key]
+    width = kt.WIDTH[trie.ktype]
+    root = kt.build_trie(list(trie.rules.values()), width)
+    nodes = []
+
+    def walk(node, depth, path, floor):
+        if node is None:
+            return
+        if node.prio:
+            floor = max(floor, node.rules[0].rid)
+        nodes.append((node, depth, path, floor))
+        walk(node.left, depth + 1, path << 1, floor)
+        walk(node.right, depth + 1, path << 1 | 1, floor)
+
+    walk(root, 0, 0, trie.threshold())
+    return nodes
+
+
+def subtree_rules(node):
+    found = []
+    pending = [node]
+    while pending:
+        item = pending.pop()
+        if item is not None:
+            found += item.rules
+            pending += [item.left, item.right]
+    return found
+
+
+def free_ids(rng, used, floor, count=1, ceiling=4095):
+    """Return count unused rule IDs above floor, drawn from the lowest 64 free."""
+    choices = [rid for rid in range(floor + 1, ceiling + 1) if rid not in used]
+    if len(choices) < count:
+        return None
+    return rng.sample(choices[:64], count)
+
+
+def rule_under(rng, model_rule, rid, depth, path, width):
+    """A new rule of model_rule's source prefix whose destination lies under path."""
+    dlen = rng.randint(depth, width)
+    dst = path << (width - depth) | rng.getrandbits(width - depth) if depth < width else path
+    port = rng.choice(rs.COMMON_PORTS)
+    return kt.clean_rule(model_rule._replace(
+        rid=rid, dst=dst, dlen=dlen, dplo=port, dphi=port, proto=rs.PROTO_TCP, pany=0,
+        action=rng.getrandbits(16)))
+
+
+def node_publish_step(rng, builder, kind, trie_key, current, deep):
+    """Return the new rule list, the rules to draw keys from, and the rule ID and
+    depth of the word to rewrite.
+
+    The change is shaped so that it publishes by rewriting one pointer of an
+    existing word: a list insert or delete rewrites the word ahead of it, and
+    a subtree replaced, grafted or pruned rewrites its parent's child pointer.
+    """
+    trie = builder.tries[trie_key]
+    width = kt.WIDTH[trie.ktype]
+    used = set(current)
+    nodes = [item for item in trie_nodes(builder, trie_key) if (item[1] > 0) == deep]
+    rng.shuffle(nodes)
+    rules = dict(current)
+
+    if kind in ("list_middle", "list_tail", "list_delete"):
+        for node, depth, _, floor in nodes:
+            if node.prio or (kind != "list_tail" and len(node.rules) < 2):
+                continue
+            members = node.rules
+            if kind == "list_delete":
+                position = rng.randrange(1, len(members))
+                gone = members[position]
+                del rules[gone.rid]
+                return rules, [gone], members[position - 1].rid, depth
+            position = rng.randrange(len(members) - 1) if kind == "list_middle" else -1
+            after = members[position]
+            ceiling = members[position + 1].rid - 1 if kind == "list_middle" else 4095
+            rid = free_ids(rng, used, max(after.rid, floor), 1, ceiling)
+            if rid is None:
+                continue
+            rid = rid[0]
+            port = rng.choice(rs.COMMON_PORTS)
+            added = after._replace(rid=rid, dplo=port, dphi=port, proto=rs.PROTO_UDP, pany=0,
+                                   action=rng.getrandbits(16))
+            rules[rid] = added
+            return rules, [added, after], after.rid, depth
+    for node, depth, path, floor in nodes:
+        if depth >= width:
+            continue
+        for side, child in ((0, node.left), (1, node.right)):
+            child_path = path << 1 | side
+            if kind == "subtree_graft" and child is None:
+                ids = free_ids(rng, used, floor, 2)
+                if ids is None:
+                    continue
+                added = [rule_under(rng, node.rules[0], rid, depth + 1, child_path, width)
+                         for rid in ids]
+                for item in added:
+                    rules[item.rid] = item
+                return rules, added, node.rules[0].rid, depth
+            if child is None:
+                continue
+            below = subtree_rules(child)
+            if kind == "subtree_prune" and trie.threshold() not in {item.rid for item in below}:
+                for item in below:
+                    del rules[item.rid]
+                return rules, below, node.rules[0].rid, depth
+            ids = free_ids(rng, used, floor)
+            if kind == "subtree_replace" and len(below) >= 3 and ids is not None:
+                changed = [child.rules[0]] + rng.sample(below[1:], min(2, len(below) - 1))
+                for item in changed:
+                    rules[item.rid] = modify(rng, item)
+                added = rule_under(rng, below[0], ids[0], depth + 1, child_path, width)
+                rules[added.rid] = added
+                draw = below + [added] + [rules[item.rid] for item in changed]
+                return rules, draw, node.rules[0].rid, depth
+    return None
+
+
+def list_groups(rng, table, ktype, first_id, groups, depth):
+    """Groups of depth + 4 rules on one source prefix and one destination prefix.
+
+    The priority nodes above the destination prefix take depth rules of a
+    group, which leaves a list of four at that depth.
+    """
+    width = kt.WIDTH[ktype]
+    rules = []
+    for _ in range(groups):
+        src, dst = rng.getrandbits(width), rng.getrandbits(width)
+        ports = rng.sample(rs.COMMON_PORTS, depth + 4)
+        for port in ports:
+            rules.append(rule(first_id + len(rules), table, ktype, src, width * 3 // 4, dst,
+                              depth, dport=(port, port), proto=rs.PROTO_TCP))
+    return rules
+
+
+def node_publish_case(out, name, ktype, table, count, plan):
+    """Updates of one table that each publish by a node commit, under traffic.
+
+    The updates come back to the same few tries where they can, and most keys
+    are drawn inside the rules of those tries, so that the lookups in flight
+    across each publish are likely to walk the word it rewrites.
+    """
+    rng = random.Random(name)
+    tables = {table: cfg(table, ktype)}
+    rules = rs.acl_rules(name, count, table, 0, ktype)
+    rules = renumber(rules + list_groups(rng, table, ktype, count, 4, 6), 4, 4)
+    builder, program, _ = kt.build_program(tables, [rules])
+    versions = [rules]
+    touched = []
+    anchors = []
+    used_tries = []
+    current = {item.rid: item for item in rules}
+    for number, kind in enumerate(plan, 1):
+        pool = [key for key, trie in builder.tries.items()
+                if len(trie.rules) >= 6 and (key[0] == "wild") == kind.startswith("wild_")]
+        pool.sort(key=lambda key: -len(builder.tries[key].rules))
+        largest = pool[:8]
+        rng.shuffle(largest)
+        candidates = [key for key in used_tries if key in pool]
+        candidates += [key for key in largest + pool[8:] if key not in used_tries]
+        deep = not kind.startswith(("wild_", "top_"))
+        step = None
+        for trie_key in candidates:
+            step = node_publish_step(rng, builder, kind.split("_", 1)[1] if not deep else kind,
+                                     trie_key, current, deep)
+            if step is not None:
+                break
+        if step is None:
+            raise ks.CaseError(f"{name}: no trie admits a {kind} update")
+        if trie_key not in used_tries:
+            used_tries.append(trie_key)
+        touched += builder.tries[trie_key].rules.values()
+        current, draw, anchor_rid, depth = step
+        versions.append(sorted(current.values()))
+        report = builder.update(versions[-1], number, program, "node")
+        if report["anchor"][0] != anchor_rid:
+            raise ks.CaseError(f"{name}: {kind} publishes at rule {report['anchor'][0]:#x}, "
+                               f"not at {anchor_rid:#x}")
+        anchors.append(f"update {number}: {kind} in trie {trie_key[0]} {trie_key[1]:#x}, "
+                       f"one pointer of rule {anchor_rid:#x} at depth {depth} rewritten")
+        touched += draw
+
+    keys = keys_from(f"{name}-keys", rules, tables, 400)
+    keys += [(table, rs.key_in_rule(rng, rng.choice(touched))) for _ in range(1600)]
+    rng.shuffle(keys)
+    emit(out, name, tables, versions, keys, reads=False,
+         forms={number: "node" for number in range(1, len(versions))},
+         stats=anchors + [f"{len(used_tries)} tries updated"])
+
+
+NODE_PUBLISH_PLAN = ["list_middle", "list_tail", "list_delete", "subtree_replace",
+                     "subtree_graft", "subtree_prune", "top_list_middle"]
+
+
+def case_update_node_publish_v4(out):
+    node_publish_case(out, "update_node_publish_v4", kt.IPV4, 0, 960,
+                      NODE_PUBLISH_PLAN + ["wild_list_tail"])
+
+
+def case_update_node_publish_v6(out):
+    node_publish_case(out, "update_node_publish_v6", kt.IPV6, 1, 600, NODE_PUBLISH_PLAN)
+
+
 def filter_stats(builder, searcher, keys, tables):
     """Filter fill and the false-positive rate over the probes of absent prefixes."""
     ones = [sum(bin(word).count("1") for word in builder.image.filter[half * 128:
@@ -670,6 +975,18 @@ def case_acl4k_len16(out):
 
 def case_acl4k_len24(out):
     big_case(out, "acl4k_len24", kt.IPV4, 4096, rs.spread_lengths(24, 32))
+
+
+def case_acl4k_len26(out):
+    big_case(out, "acl4k_len26", kt.IPV4, 4096, rs.spread_lengths(26, 32))
+
+
+def case_acl4k_len27(out):
+    big_case(out, "acl4k_len27", kt.IPV4, 4096, rs.spread_lengths(27, 32))
+
+
+def case_acl4k_len28(out):
+    big_case(out, "acl4k_len28", kt.IPV4, 4096, rs.spread_lengths(28, 32))
 
 
 def case_acl4k_len32(out):
@@ -740,14 +1057,75 @@ CASES = {
     "root_parity": case_root_parity,
     "full_update": case_full_update,
     "many_tries": case_many_tries,
+    "ipv4_upper_bits": case_ipv4_upper_bits,
+    "update_node_publish_v4": case_update_node_publish_v4,
+    "update_node_publish_v6": case_update_node_publish_v6,
     "acl4k": case_acl4k,
     "acl4k_len16": case_acl4k_len16,
     "acl4k_len24": case_acl4k_len24,
+    "acl4k_len26": case_acl4k_len26,
+    "acl4k_len27": case_acl4k_len27,
+    "acl4k_len28": case_acl4k_len28,
     "acl4k_len32": case_acl4k_len32,
     "ipv6_2k": case_ipv6_2k,
     "latency_ipv4_32": case_latency_ipv4_32,
     "latency_ipv6_128": case_latency_ipv6_128,
 }
+
+
+def case_node_parity_bank0(out):
+    tables = {0: cfg(0, kt.IPV4)}
+    rules = rs.acl_rules("node_parity_bank0", 500, 0, 0)
+    keys = keys_from("node_parity_bank0-keys", rules, tables, 1500)
+    _, model, searcher = preview(tables, rules)
+    traces = [positive_lengths(searcher, table, key)["nodes"] for table, key in keys]
+
+    # Corrupt one busy bank-0 word, which is then the only word that fails parity
+    usage = {}
+    for trace in traces:
+        for ptr in set(trace):
+            if ptr >> 12 == 0:
+                usage[ptr] = usage.get(ptr, 0) + 1
+    ranked = sorted(usage.items(), key=lambda item: (-item[1], item[0]))
+    bad = ranked[len(ranked) // 20][0]
+    faults = {position: (0, 0, tables[0].default_action, ks.PARITY)
+              for position, trace in enumerate(traces) if bad in trace}
+
+    def extra(builder, program):
+        program.comment("bank-0 word committed with wrong parity")
+        program.node(0, bad, builder.image.banks[0][bad] ^ 1 << 223)
+
+    emit(out, "node_parity_bank0", tables, [rules], keys, extra=extra, faults=faults,
+         stats=[f"IPv4 word {bad:04x} fails parity", f"{len(faults)} keys reach it"])
+
+
+def case_deep_trie(out):
+    rng = random.Random("deep_trie")
+    tables = {0: cfg(0, kt.IPV4), 1: cfg(1, kt.IPV6)}
+    rules, keys = [], []
+    for table, ktype in ((0, kt.IPV4), (1, kt.IPV6)):
+        width = kt.WIDTH[ktype]
+        src, dst = rng.getrandbits(width), rng.getrandbits(width)
+
+        # One rule per destination length on one path, so every depth holds a list
+        first_id = len(rules)
+        for length in range(width + 1):
+            rules.append(rule(first_id + width - length, table, ktype, src, width // 2, dst,
+                              length))
+
+        # Keys that leave the path at every depth, down to the leaf at depth W
+        for _ in range(200):
+            depth = rng.choice([width, width, rng.randrange(width + 1)])
+            below = rng.getrandbits(width - depth) if depth < width else 0
+            key_src = src ^ rng.getrandbits(width // 2)
+            keys.append((table, rs.make_key(key_src, dst ^ below, rng.getrandbits(16),
+                                            rng.getrandbits(16), rng.getrandbits(8))))
+    emit(out, "deep_trie", tables, [rules], keys,
+         stats=["one trie per table with a list at every depth of one destination path"])
+
+
+CASES["node_parity_bank0"] = case_node_parity_bank0
+CASES["deep_trie"] = case_deep_trie
 
 
 def main():

@@ -9,8 +9,9 @@ the Search order procedure of the interface specification on the resulting
 image for every key of keys.txt, and compares each result with a linear
 search of the rule list. At every PUBLISH it checks the keys against the
 versions before and after the publishing write. It also compares the reads
-column of keys.txt with the procedure's count. It prints PASS or FAIL per
-case and exits non-zero on any failure.
+column of keys.txt with the procedure's count. A publish by a node commit
+must rewrite a reachable word and change exactly one of its pointers. It
+prints PASS or FAIL per case and exits non-zero on any failure.
 
 Options:
   --sample N   check at most N keys at intermediate versions (default 500)
@@ -537,8 +538,11 @@ def check_keys(model, rules, keys, label, sample=None, reads_column=False, fault
     return outcomes
 
 
-def reachable(model):
-    """Return the (bank, addr) cells reachable from roots and wildcard registers."""
+def reachable(model, kinds=None):
+    """Return the (bank, addr) cells reachable from roots and wildcard registers.
+
+    kinds, when a dict, receives the key type of every cell.
+    """
     cells = set()
     starts = []
     for entry in model.roots:
@@ -556,6 +560,9 @@ def reachable(model):
         if cell_list[0] in cells:
             continue
         cells.update(cell_list)
+        if kinds is not None:
+            for cell in cell_list:
+                kinds[cell] = ktype
         word = model.banks[cell_list[0][0]][addr]
         if word is None:
             continue
@@ -662,6 +669,7 @@ def check_case(case_dir, sample=500, log=print):
         touched.append([position for position, (table, key, _) in enumerate(keys)
                         if any(rule_matches(rule, table, key) for rule in changed)])
     live = set()
+    kinds = {}
     version = 0
     publish_next = None
     loaded = False
@@ -673,7 +681,7 @@ def check_case(case_dir, sample=500, log=print):
             check_stored(model, versions[0], "load")
             check_settings(model, tables)
             loaded = True
-            live = reachable(model)
+            live = reachable(model, kinds)
         if op == "W":
             addr, data = int(step[1], 16), int(step[2], 16)
             if publish_next is None and loaded and addr == kt.REG_COMMIT:
@@ -681,6 +689,8 @@ def check_case(case_dir, sample=500, log=print):
                 if target in (0, 1) and (target, data & 0xFFF) in live:
                     raise CaseError(f"prog line {number}: writes a reachable word "
                                     "outside a publish")
+            if publish_next is not None and addr == kt.REG_COMMIT and data >> 16 & 3 < 2:
+                check_node_publish(model, live, kinds, data >> 16 & 3, data & 0xFFF, number)
             if not model.write(addr, data):
                 raise CaseError(f"prog line {number}: write answered SLVERR")
             if publish_next is not None:
@@ -690,7 +700,8 @@ def check_case(case_dir, sample=500, log=print):
                 check_stored(model, versions[publish_next], f"publish {publish_next}")
                 version = publish_next
                 publish_next = None
-                live = reachable(model)
+                kinds = {}
+                live = reachable(model, kinds)
         elif op == "X":
             if model.write(int(step[1], 16), int(step[2], 16)):
                 raise CaseError(f"prog line {number}: write expected SLVERR is accepted")
@@ -725,6 +736,27 @@ def check_case(case_dir, sample=500, log=print):
         check_keys(model, versions[version], keys, "final", index=indexes[version])
     log(f"  {os.path.basename(case_dir)}: {len(keys)} keys, {len(versions)} versions checked")
     return model
+
+
+def check_node_publish(model, live, kinds, bank, addr, number):
+    """A publishing node commit changes exactly one pointer of a reachable word."""
+    if (bank, addr) not in live:
+        raise CaseError(f"prog line {number}: publishes to word {bank}:{addr:#x}, "
+                        "which no lookup reaches")
+    if kinds[(bank, addr)] == kt.IPV6 and bank == 1:
+        raise CaseError(f"prog line {number}: publishes to the bank-1 word of an IPv6 "
+                        "pair, which holds no pointer")
+    new = 0
+    for position in range(7):
+        new |= model.stage[position] << (32 * position)
+    if kt.parity(new):
+        raise CaseError(f"prog line {number}: node publish to {bank}:{addr:#x} "
+                        "has wrong parity")
+    changes = kt.pointer_changes(model.banks[bank][addr], new)
+    if changes is None or len(changes) != 1:
+        raise CaseError(f"prog line {number}: node publish to {bank}:{addr:#x} changes "
+                        f"{changes if changes is not None else 'more than pointers'}, "
+                        "not one pointer")
 
 
 def read_faults(path):

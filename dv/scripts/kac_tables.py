@@ -10,12 +10,15 @@ DIR/filter.txt. prog.txt loads version 0 through the staging registers and
 COMMIT, then moves to each later version with one copy-on-write update:
 new words, new filter and length bits, one publishing write (marked
 PUBLISH n), DRAIN, and reclaim. Consecutive versions must differ in one
-trie only. The layouts and the update rules are those of the interface
-specification (Tables in memory, Updates).
+trie only. An update publishes with a root-entry commit or a WILDCARD
+write, or, for the versions named by --node-publish, with a node commit
+that changes one pointer of a reachable word. The layouts and the update
+rules are those of the interface specification (Tables in memory, Updates).
 
 Options:
-  --node-words N   words per node bank (default 2096)
-  --reserve N      words per bank kept free by the initial load (default 48)
+  --node-words N     words per node bank (default 2096)
+  --reserve N        words per bank kept free by the initial load (default 48)
+  --node-publish N   publish version N by a node commit (repeatable)
 
 A rule set that does not fit the node banks, or an update that needs more
 free words than the banks hold, stops the builder with an error.
@@ -35,6 +38,8 @@ VISITED_MAX = 16
 NULL_PTR = 0x1FFF
 NULL_ADDR = 0xFFF
 BOUND_MAX = 0x1FFF
+POINTER_SHIFTS = {"next": 210, "right": 197, "left": 184}
+POINTER_BITS = sum(0x1FFF << shift for shift in POINTER_SHIFTS.values())
 IPV4 = 0
 IPV6 = 1
 WIDTH = {IPV4: 32, IPV6: 128}
@@ -213,6 +218,18 @@ def encode_node(rule, prio, left, right, nxt):
     low = word | (rule.dst & ((1 << 49) - 1))
     high = rule.slen << 215 | rule.dlen << 207 | rule.src << 79 | rule.dst >> 49
     return (low | parity(low) << 223, high | parity(high) << 223)
+
+
+def pointer_changes(old, new):
+    """Return the pointer fields in which two node words differ.
+
+    Returns None when they also differ outside the pointers and parity.
+    """
+    ignored = POINTER_BITS | 1 << 223
+    if (old ^ new) & ~ignored:
+        return None
+    return [field for field, shift in POINTER_SHIFTS.items()
+            if (old >> shift ^ new >> shift) & 0x1FFF]
 
 
 def encode_root(valid, ktype, ptr, threshold):
@@ -402,8 +419,8 @@ class Program:
         self.write(REG_COMMIT, target << 16 | index)
         self.commits += 1
 
-    def node(self, bank, addr, word):
-        self.commit(TARGET_NODE0 + bank, addr, word, 7)
+    def node(self, bank, addr, word, publish=None):
+        self.commit(TARGET_NODE0 + bank, addr, word, 7, publish)
 
     def root(self, index, entry, publish=None):
         self.commit(TARGET_ROOT, index, entry, 1, publish)
@@ -507,20 +524,28 @@ class Builder:
 
     # Words
 
-    def lay_out(self, trie, shared):
+    def lay_out(self, trie, shared, anchor=None):
         """Give every node of trie's rules a word, reusing identical old words.
 
-        shared maps word contents to their pointer and words. Returns the new
-        root pointer, the words written, and the pointers of the new layout.
+        shared maps word contents to their pointer and words. anchor, when
+        given, is (rule ID, pointer) of the one old word that keeps its place
+        and takes new contents. Returns the new root pointer, the words
+        written, the pointers of the new layout and the anchor's new words.
         """
         width = WIDTH[trie.ktype]
         root = build_trie(list(trie.rules.values()), width)
         fresh = []
         used = {}
+        rewritten = []
 
         def place(rule, prio, left, right, nxt):
             words = encode_node(rule, prio, left, right, nxt)
             content = words
+            if anchor is not None and rule.rid == anchor[0]:
+                ptr = anchor[1]
+                rewritten.append((ptr, words))
+                used[ptr] = content
+                return ptr
             ptr = shared.get(content)
             if ptr is None or ptr in used:
                 if trie.ktype == IPV6:
@@ -547,7 +572,67 @@ class Builder:
 
         sys.setrecursionlimit(max(sys.getrecursionlimit(), 2000))
         ptr = emit(root)
-        return ptr, fresh, used
+        return ptr, fresh, used, rewritten
+
+    def find_anchor(self, trie):
+        """Return (rule ID, pointer) of the word whose rewrite publishes trie, or None.
+
+        The new trie is compared with the placed words from the root down.
+        While a word differs from its old contents in exactly one pointer and
+        in nothing else, the walk follows that pointer. The last word passed
+        is the anchor. Rewritten in place, it leaves every word above it as
+        it was, so one node commit moves the trie to its new contents.
+        """
+        root = build_trie(list(trie.rules.values()), WIDTH[trie.ktype])
+        old_words = trie.words
+        ignored = POINTER_BITS | 1 << 223
+        memo = {}
+
+        def body(ref):
+            node, position = ref
+            prio = node.prio if position == 0 else 0
+            words = encode_node(node.rules[position], prio, NULL_PTR, NULL_PTR, NULL_PTR)
+            return (words[0] & ~ignored,) + words[1:]
+
+        def old_body(ptr):
+            words = old_words[ptr]
+            return (words[0] & ~ignored,) + words[1:]
+
+        def old_pointer(ptr, field):
+            return old_words[ptr][0] >> POINTER_SHIFTS[field] & 0x1FFF
+
+        def targets(ref):
+            node, position = ref
+            nxt = (node, position + 1) if position + 1 < len(node.rules) else None
+            if position:
+                return {"next": nxt, "right": None, "left": None}
+            return {"next": nxt,
+                    "right": (node.right, 0) if node.right else None,
+                    "left": (node.left, 0) if node.left else None}
+
+        def same(ref, ptr):
+            if ref is None or ptr & 0xFFF == NULL_ADDR:
+                return ref is None and ptr & 0xFFF == NULL_ADDR
+            key = (id(ref[0]), ref[1], ptr)
+            if key not in memo:
+                memo[key] = (ptr in old_words and body(ref) == old_body(ptr)
+                             and all(same(target, old_pointer(ptr, field))
+                                     for field, target in targets(ref).items()))
+            return memo[key]
+
+        sys.setrecursionlimit(max(sys.getrecursionlimit(), 2000))
+        ref = (root, 0) if root else None
+        ptr = trie.root
+        anchor = None
+        while ref is not None and ptr in old_words and body(ref) == old_body(ptr):
+            changed = [(field, target) for field, target in targets(ref).items()
+                       if not same(target, old_pointer(ptr, field))]
+            if len(changed) != 1:
+                break
+            anchor = (ref[0].rules[ref[1]].rid, ptr)
+            field, ref = changed[0]
+            ptr = old_pointer(ptr, field)
+        return anchor
 
     def word_pointers(self, trie):
         """Return (bank, addr) of every word of trie."""
@@ -559,11 +644,15 @@ class Builder:
                 cells.append((ptr >> 12, ptr & 0xFFF))
         return cells
 
-    def place_trie(self, trie, program):
-        """Lay out trie copy-on-write and write its new words. Returns old cells."""
+    def place_trie(self, trie, program, anchor=None):
+        """Lay out trie copy-on-write and write its new words.
+
+        Returns the cells no longer used, the words written and the anchor's
+        new words, which are left for the publish to write.
+        """
         shared = {content: ptr for ptr, content in trie.words.items()}
         old_cells = set(self.word_pointers(trie))
-        root, fresh, used = self.lay_out(trie, shared)
+        root, fresh, used, rewritten = self.lay_out(trie, shared, anchor)
         for bank, addr, word in fresh:
             if self.image.banks[bank][addr] is not None and (bank, addr) in self.live_cells:
                 raise AssertionError(f"word {bank}:{addr:#x} is still reachable")
@@ -575,7 +664,7 @@ class Builder:
         new_cells = set(self.word_pointers(trie))
         for cell in new_cells:
             self.live_cells.add(cell)
-        return old_cells - new_cells, fresh
+        return old_cells - new_cells, fresh, rewritten
 
     def publish_value(self, trie):
         """Return the root entry or WILDCARD value that names trie."""
@@ -653,8 +742,14 @@ class Builder:
 
     # Updates
 
-    def update(self, new_rules, version, program):
-        """Move to the rule list new_rules with one publish."""
+    def update(self, new_rules, version, program, form="root"):
+        """Move to the rule list new_rules with one publish.
+
+        form "root" publishes with the trie's root entry or WILDCARD register,
+        and form "node" with a node commit that changes one pointer.
+        """
+        if form not in ("root", "node"):
+            raise ValueError(f"unknown publish form {form}")
         check_rules(new_rules, self.tables)
         wanted = {rule.rid: rule for rule in new_rules}
         removed = [rid for rid in self.rules if rid not in wanted]
@@ -683,9 +778,21 @@ class Builder:
                              "one publish can change only one")
         trie = self.tries[touched.pop()]
 
+        # Find the one word to rewrite for a node publish
+        anchor = None
+        if form == "node":
+            if trie.key[0] == "k1":
+                current = self.image.roots[trie.key[1]]
+            else:
+                current = self.image.settings[trie.key[1]].wildcard
+            anchor = self.find_anchor(trie) if trie.words else None
+            if anchor is None:
+                raise ValueError(f"version {version} changes more than one pointer, "
+                                 "so a node commit cannot publish it")
+
         program.comment(f"update {version}: new words")
         try:
-            stale, fresh = self.place_trie(trie, program)
+            stale, fresh, rewritten = self.place_trie(trie, program, anchor)
         except MemoryError as error:
             raise MemoryError(f"update {version} needs more free words: {error}") from None
         copies = [sum(1 for bank, _, _ in fresh if bank == side) for side in range(2)]
@@ -710,7 +817,20 @@ class Builder:
 
         program.comment(f"update {version}: publish")
         value = self.publish_value(trie)
-        if trie.key[0] == "k1":
+        if form == "node":
+            if value != current or len(rewritten) != 1:
+                raise ValueError(f"version {version} changes the root or threshold of its "
+                                 "trie, so a node commit cannot publish it")
+
+            # Commit only the bank-0 word of an IPv6 pair, which holds the pointers
+            ptr, words = rewritten[0]
+            addr = ptr & 0xFFF
+            bank = 0 if trie.ktype == IPV6 else ptr >> 12
+            if trie.ktype == IPV6 and words[1] != self.image.banks[1][addr]:
+                raise AssertionError(f"bank-1 word of pair {addr:#x} changes")
+            self.image.banks[bank][addr] = words[0]
+            program.node(bank, addr, words[0], publish=version)
+        elif trie.key[0] == "k1":
             self.image.roots[trie.key[1]] = value
             program.root(trie.key[1], value, publish=version)
         else:
@@ -734,7 +854,8 @@ class Builder:
                 settings.lengths = lengths
                 for index, value in enumerate(settings.length_regs()):
                     program.table_reg(table, TBL_LENGTH0 + 4 * index, value)
-        return {"trie": trie.key, "copies": copies, "stale": len(stale)}
+        return {"trie": trie.key, "copies": copies, "stale": len(stale), "form": form,
+                "anchor": anchor}
 
 
 def params_value(node_words):
@@ -742,10 +863,11 @@ def params_value(node_words):
 
 
 def build_program(tables, versions, node_words=NODE_WORDS, reserve=SPARE_WORDS,
-                  readback=False, extra=None):
+                  readback=False, extra=None, forms=None):
     """Return (builder, program, update reports) for rule-list versions.
 
     extra(builder, program), when given, adds steps at the end of the load.
+    forms maps a version number to its publish form, "root" when not listed.
     """
     builder = Builder(tables, node_words, reserve)
     program = Program()
@@ -762,7 +884,8 @@ def build_program(tables, versions, node_words=NODE_WORDS, reserve=SPARE_WORDS,
     if len(versions) > 1:
         program.drain()
     for version in range(1, len(versions)):
-        reports.append(builder.update(versions[version], version, program))
+        form = (forms or {}).get(version, "root")
+        reports.append(builder.update(versions[version], version, program, form))
     return builder, program, reports
 
 
@@ -780,6 +903,7 @@ def main():
     parser.add_argument("--out", required=True)
     parser.add_argument("--node-words", type=int, default=NODE_WORDS)
     parser.add_argument("--reserve", type=int, default=SPARE_WORDS)
+    parser.add_argument("--node-publish", type=int, action="append", default=[])
     parser.add_argument("rules", nargs="+")
     args = parser.parse_args()
 
@@ -787,13 +911,15 @@ def main():
     versions = [read_rules(path) for path in args.rules]
     print(f"kac_tables: {len(versions[0])} rules, {len(versions) - 1} updates", flush=True)
     try:
-        builder, program, reports = build_program(tables, versions, args.node_words,
-                                                  args.reserve)
+        builder, program, reports = build_program(
+            tables, versions, args.node_words, args.reserve,
+            forms={version: "node" for version in args.node_publish})
     except (ValueError, MemoryError) as error:
         print(f"kac_tables: error: {error}", file=sys.stderr)
         return 1
     for version, report in enumerate(reports, 1):
-        print(f"kac_tables: update {version} trie {report['trie']} copies {report['copies']}")
+        print(f"kac_tables: update {version} trie {report['trie']} copies {report['copies']} "
+              f"publish by {report['form']}")
     with open(f"{args.out}/prog.txt", "w") as handle:
         handle.write(program.text())
     write_filter_list(f"{args.out}/filter.txt", builder)

@@ -39,9 +39,14 @@ module kac_tb;
   logic [3:0] wstrb;
   logic [1:0] bresp, rresp;
 
+  // Run the synthesized netlist, which has no parameters, when KAC_GATE is defined
+`ifdef KAC_GATE
+  kac_top u_dut (
+`else
   kac_top #(
       .NodeWords(NodeWords)
   ) u_dut (
+`endif
       .clk_i          (clk),
       .rst_ni         (rst_n),
       .key_valid_i    (key_valid),
@@ -120,6 +125,23 @@ module kac_tb;
   );
 
   // Internal nets of the top level, probed for the filter checks
+`ifdef KAC_GATE
+  // Hold the filter monitor in reset in a gate-level run, because the netlist
+  // does not keep the internal nets it probes. Only the filter checks are lost.
+  kac_filter_mon u_fmon (
+      .clk_i        (clk),
+      .rst_ni       (1'b0),
+      .key_fire_i   (1'b0),
+      .key_table_i  ('0),
+      .key_i        ('0),
+      .alloc_i      ('0),
+      .grp_valid_i  (1'b0),
+      .grp_ready_i  (1'b0),
+      .grp_i        ('0),
+      .token_i      ('0),
+      .token_ready_i(1'b0)
+  );
+`else
   kac_filter_mon u_fmon (
       .clk_i        (clk),
       .rst_ni       (rst_n),
@@ -133,6 +155,34 @@ module kac_tb;
       .token_i      (u_dut.token),
       .token_ready_i(u_dut.token_ready)
   );
+`endif
+
+  // Cover points seen at the ports
+`ifndef KAC_GATE
+  kac_tb_cover u_cover (
+      .clk_i         (clk),
+      .rst_ni        (rst_n),
+      .key_valid_i   (key_valid),
+      .key_ready_i   (key_ready),
+      .key_table_i   (key_table),
+      .key_i         (key),
+      .res_valid_i   (res_valid),
+      .res_ready_i   (res_ready),
+      .awvalid_i     (awvalid),
+      .awready_i     (awready),
+      .bvalid_i      (bvalid),
+      .bready_i      (bready),
+      .arvalid_i     (arvalid),
+      .arready_i     (arready),
+      .araddr_i      (araddr),
+      .rvalid_i      (rvalid),
+      .rready_i      (rready),
+      .alloc_i       (u_dut.alloc),
+      .token_i       (u_dut.token),
+      .commit_i      (u_dut.commit),
+      .commit_epoch_i(u_dut.commit_epoch)
+  );
+`endif
 
   //--------------------------------------------------------------------------
   // Test settings
@@ -143,6 +193,7 @@ module kac_tb;
   string perf_mode = "";
   string figure_name = "";
   real figure_target = 0.0;
+  string figure_miss = "";
   bit example_case = 1'b0;
   int key_stall_pct = 10;
   int sink_ready_pct = 60;
@@ -354,6 +405,23 @@ module kac_tb;
     end
   end
 
+  // Lookups outstanding while each publishing write is open
+  int publish_in_flight_min = -1;
+  int publish_in_flight_now = 0;
+  bit publish_open = 1'b0;
+
+  always @(posedge clk) begin
+    if (rst_n && u_axi.version_issued != u_axi.version_done) begin
+      publish_open = 1'b1;
+      if (pending_q.size() > publish_in_flight_now) publish_in_flight_now = pending_q.size();
+    end else if (publish_open) begin
+      if (publish_in_flight_min < 0 || publish_in_flight_now < publish_in_flight_min)
+        publish_in_flight_min = publish_in_flight_now;
+      publish_open = 1'b0;
+      publish_in_flight_now = 0;
+    end
+  end
+
   // Every port idle while reset is asserted
   always @(posedge clk or negedge clk) begin
     if (!rst_n) begin
@@ -519,41 +587,102 @@ module kac_tb;
     run_traffic(updates);
     wait_results();
     if (updates) begin
+      int in_flight_wanted;
       $display("[%0d] %0d lookups in flight across a publish", cycle, publish_spans);
       if (publish_spans == 0) fail("no lookup was in flight across a publish");
+      $display("[%0d] every publish had at least %0d lookups outstanding during its write", cycle,
+               publish_in_flight_min);
+      if ($value$plusargs("publish_in_flight=%d", in_flight_wanted)
+          && publish_in_flight_min < in_flight_wanted)
+        fail($sformatf(
+             "a publish had only %0d lookups outstanding, %0d required", publish_in_flight_min,
+             in_flight_wanted));
     end
     if (perf_mode == "throughput") begin
       real per_lookup;
+      string verdict;
       per_lookup = real'(last_result - first_accept) / real'(results);
+      verdict = "";
+      if (per_lookup > figure_target) verdict = " MISSED";
       $display("FIGURE %s cycles_per_lookup=%0.2f target<=%0.1f%s", figure_name, per_lookup,
-               figure_target, per_lookup <= figure_target ? "" : " MISSED");
+               figure_target, verdict);
+      if (verdict != "")
+        figure_miss = $sformatf(
+            "%s %0.2f cycles per lookup, target %0.1f", figure_name, per_lookup, figure_target
+        );
     end
     if (example_case) check_example();
   endtask
 
   // Idle-engine latency, one key at a time
   task automatic test_latency();
-    int worst, qualifying, positives, ctx;
+    int worst, worst_key, qualifying, sent, positives, ctx;
+    int too_many_positives, too_many_reads;
+    bit counted;
+    longint total;
+    real mean;
+    string verdict;
     worst = -1;
+    worst_key = -1;
     qualifying = 0;
+    sent = 0;
+    total = 0;
+    too_many_positives = 0;
+    too_many_reads = 0;
     u_keys.stall_pct = 0;
     u_sink.mode = u_sink.SinkAlways;
     repeat (4) @(posedge clk);
     foreach (keys[idx]) begin
+
+      // Send one key and let the engine drain
       u_keys.send(idx);
       wait_results();
+      sent++;
       ctx = u_fmon.last_ctx;
       positives = u_fmon.ctx_positives[ctx];
-      $display("[%0d] key %0d: latency %0d cycles, %0d positive probes, %0d node reads", cycle,
-               idx, latency[idx], positives, keys[idx].reads);
-      if (positives <= 4 && keys[idx].reads <= 8) begin
+
+      // Count only the keys that the target covers
+      counted = 1'b0;
+      if (positives > 4) begin
+        too_many_positives++;
+      end else if (keys[idx].reads > 8) begin
+        too_many_reads++;
+      end else begin
+        counted = 1'b1;
         qualifying++;
-        if (latency[idx] > worst) worst = latency[idx];
+        total += longint'(latency[idx]);
+        if (latency[idx] > worst) begin
+          worst = latency[idx];
+          worst_key = idx;
+        end
       end
+      if (keys.size() <= 100 || (counted && real'(latency[idx]) > figure_target))
+        $display("[%0d] key %0d: latency %0d cycles, %0d positive probes, %0d node reads",
+                 cycle, idx, latency[idx], positives, keys[idx].reads);
+      if (sent % 1000 == 0)
+        $display("[%0d] latency: %0d keys sent, %0d qualify, worst so far %0d cycles", cycle,
+                 sent, qualifying, worst);
     end
     if (qualifying == 0) fail("no key with at most four positives and eight node reads");
-    $display("FIGURE %s latency_cycles=%0d target<=%0d keys=%0d%s", figure_name, worst,
-             int'(figure_target), qualifying, real'(worst) <= figure_target ? "" : " MISSED");
+
+    // Report the worst and the mean over the qualifying keys
+    mean = real'(total) / real'(qualifying);
+    verdict = "";
+    if (real'(worst) > figure_target) verdict = " MISSED";
+    $display("[%0d] latency: %0d keys sent, %0d over four positives, %0d over eight reads",
+             cycle, sent, too_many_positives, too_many_reads);
+    $display("[%0d] latency: worst %0d cycles on key %0d (%074h)", cycle, worst, worst_key,
+             keys[worst_key].key);
+    $display("FIGURE %s latency_cycles=%0d mean=%0.2f target<=%0d keys=%0d%s", figure_name, worst,
+             mean, int'(figure_target), qualifying, verdict);
+    if (verdict != "")
+      figure_miss = $sformatf(
+          "%s worst latency %0d cycles on key %0d, target %0d",
+          figure_name,
+          worst,
+          worst_key,
+          int'(figure_target)
+      );
   endtask
 
   // The reference document's example key must give R4
@@ -579,6 +708,8 @@ module kac_tb;
   endtask
 
   `include "kac_tb_tests.svh"
+  `include "kac_tb_epoch.svh"
+  `include "kac_tb_rewrite.svh"
 
   //--------------------------------------------------------------------------
   // Test selection
@@ -604,6 +735,10 @@ module kac_tb;
     // Check the hash model against the standard CRC-32 check value
     if (kac_crc_pkg::crc_string("123456789") != 32'hCBF4_3926) fail("CRC-32 model is wrong");
 
+    // Check that a performance test has a target to meet
+    if (perf_mode != "" && (figure_name == "" || figure_target <= 0.0))
+      fail("performance test without +figure or +target");
+
     if (case_dir != "") begin
       load_case(case_dir);
       $display("case: %0d rules in %0d versions, %0d keys, %0d program steps, %0d filter prefixes",
@@ -622,12 +757,17 @@ module kac_tb;
       "backpressure_full": test_backpressure_full();
       "bound_change": test_bound_change();
       "axi_split_write": test_axi_split_write();
+      "epoch_wrap": test_epoch_wrap();
+      "commit_rewrite": test_commit_rewrite();
       default: begin
         if (case_dir == "") fail("no +case given");
         test_case();
       end
     endcase
     finish_checks();
+
+    // Fail on a missed target once every other check has passed
+    if (figure_miss != "") fail({"missed target: ", figure_miss});
     finished = 1'b1;
     $display("PASS %s", test_name);
     $finish;
