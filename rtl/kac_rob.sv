@@ -134,6 +134,7 @@ module kac_rob
   // Same timing as the register file wrapper, with a read of the word being written left open
   kac_rob_info_t info_mem[Depth];
   kac_result_t result_mem[Depth];
+  (* anyseq *) kac_rob_info_t info_collide;
   (* anyseq *) kac_result_t result_collide;
 
   always_ff @(posedge clk_i) begin
@@ -144,7 +145,7 @@ module kac_rob
       result_mem[wr_i.slot[IdxW-1:0]] <= wr_i.result;
     end
     if (fetch) begin
-      fetch_info <= info_mem[fetch_idx];
+      fetch_info <= (push && tail_idx == fetch_idx) ? info_collide : info_mem[fetch_idx];
       fetch_result <= (wr_i.valid && wr_i.slot[IdxW-1:0] == fetch_idx) ? result_collide
                       : result_mem[fetch_idx];
     end
@@ -303,6 +304,9 @@ module kac_rob
   kac_result_t  watch_result_q;
   logic         watch_start;
   logic         watch_leaves;
+  logic         fetch_wr;
+  logic         arrive_wr;
+  logic         refill_alloc;
 
 `ifdef FORMAL
   (* anyseq *) logic watch_choice;
@@ -313,6 +317,12 @@ module kac_rob
 
   assign watch_start  = push && !watch_q && watch_pick;
   assign watch_leaves = pop && watch_q && (watch_ahead_q == '0);
+
+  // Cache refill collisions: a write to the slot being fetched, a write in the cycle its read
+  // data return, and an allocation into the cache while the head leaves
+  assign fetch_wr     = fetch && wr_i.valid && (wr_i.slot[IdxW-1:0] == fetch_idx);
+  assign arrive_wr    = arrive_q && wr_i.valid && (wr_i.slot[IdxW-1:0] == head_idx + 1'b1);
+  assign refill_alloc = push && pop && (count == kac_rob_ptr_t'(CacheDepth));
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -377,7 +387,9 @@ module kac_rob
   `KAC_ASSERT_KNOWN(rob_res_payload_known, res_valid_o ? {res_tag_o, res_o} : '0)
   `KAC_COVER(rob_full_cover, full && pop)
   `KAC_COVER(rob_out_of_order_cover, wr_i.valid && wr_i.slot[IdxW-1:0] != head_idx)
-  `KAC_COVER(rob_fetch_write_cover, fetch && wr_i.valid && wr_i.slot[IdxW-1:0] == fetch_idx)
+  `KAC_COVER(rob_fetch_write_cover, fetch_wr)
+  `KAC_COVER(rob_arrive_write_cover, arrive_wr)
+  `KAC_COVER(rob_refill_alloc_cover, refill_alloc)
 `endif
 
 `ifdef FORMAL
@@ -437,14 +449,44 @@ module kac_rob
     end
   end
 
-  // Reach a full buffer, an out-of-order write, a write to the slot being fetched and a
-  // watched return
+  // Reach a full buffer, an out-of-order write and a watched return
   always @(posedge clk_i) begin
     if (rst_ni) begin
       cover (full && pop);
       cover (wr_i.valid && wr_i.slot[IdxW-1:0] != head_idx && !complete_q[head_idx]);
-      cover (fetch && wr_i.valid && wr_i.slot[IdxW-1:0] == fetch_idx);
       cover (watch_leaves && watch_slot_q == kac_rob_idx_t'(Depth - 1));
+    end
+  end
+
+  // Record the refill collisions that the watched lookup meets
+  logic watch_fetch_wr_q;
+  logic watch_arrive_wr_q;
+  logic watch_refill_alloc_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      watch_fetch_wr_q     <= 1'b0;
+      watch_arrive_wr_q    <= 1'b0;
+      watch_refill_alloc_q <= 1'b0;
+    end else if (watch_start) begin
+      watch_fetch_wr_q     <= 1'b0;
+      watch_arrive_wr_q    <= 1'b0;
+      watch_refill_alloc_q <= refill_alloc;
+    end else if (watch_q && wr_i.valid && (wr_i.slot[IdxW-1:0] == watch_slot_q)) begin
+      watch_fetch_wr_q  <= fetch_wr;
+      watch_arrive_wr_q <= arrive_wr;
+    end
+  end
+
+  // Reach each refill collision, and a watched lookup that leaves after meeting it
+  always @(posedge clk_i) begin
+    if (rst_ni) begin
+      cover (fetch_wr);
+      cover (arrive_wr);
+      cover (refill_alloc);
+      cover (watch_leaves && watch_fetch_wr_q);
+      cover (watch_leaves && watch_arrive_wr_q);
+      cover (watch_leaves && watch_refill_alloc_q);
     end
   end
 

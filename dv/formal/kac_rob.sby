@@ -4,9 +4,19 @@
 # clock. The harness is read by the Verilog front end because read_slang has no global clock.
 # Under FORMAL the reorder buffer replaces its two register files with an array model of the same
 # read timing, so the proof can name the stored slots.
+
+# The cover task runs every cover statement, among them the three ways a result or an
+# allocation meets the refill of its cache entry. Its depth counts global clock steps, two per
+# clock cycle.
+[tasks]
+prove
+cover
+
 [options]
-mode prove
-depth 12
+prove: mode prove
+prove: depth 12
+cover: mode cover
+cover: depth 40
 multiclock on
 
 [engines]

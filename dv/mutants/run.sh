@@ -27,7 +27,7 @@ run_one() {
   dir=$out/$id
   rm -rf "$dir"
   mkdir -p "$dir"
-  tar -C "$root" --exclude=./build --exclude=./.git -cf - . | tar -C "$dir" -xf -
+  tar -C "$root" --exclude='./build' --exclude='./build_*' --exclude=./.git -cf - . | tar -C "$dir" -xf -
   mkdir -p "$dir/build"
   ln -s "$root/build/cases" "$dir/build/cases"
 
