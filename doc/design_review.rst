@@ -86,7 +86,7 @@ The plan was reviewed twice before the RTL was written, each time by reviewers w
 Changes after the first RTL
 ---------------------------
 
-Two faults of the plan showed up only when the RTL was measured. The fixes below change the architecture, and they have not yet had an independent review of the kind described above.
+Two faults of the plan showed up only when the RTL was measured, and their fixes (DR15 and DR16) changed the architecture. These changes then had one review of the kind described above, by a reviewer who read only the requirements, the interface specification and the microarchitecture document. Its cases are DR17 to DR21. Each was run on the design as it stood, as a directed test, a unit test, an assertion or a proof.
 
 .. list-table::
    :header-rows: 1
@@ -100,10 +100,35 @@ Two faults of the plan showed up only when the RTL was measured. The fixes below
    * - DR15
      - The 16-probe window with retirement a cycle after the last read sustained 2.73 probes per cycle at full groups, not the 3.5 that the plan assumed, so IPv4 throughput with 24 enabled source lengths was 8.86 cycles per lookup
      - Medium
-     - The window holds one probe group per row, an entering group may take banks left idle in its cycle, and the head row retires in the cycle its last read returns. The rate is 3.11 probes per cycle. The figure at 32 lengths still misses and is listed in the README
+     - The window holds one probe group per row, an entering group may take banks left idle in its cycle, and a head row retires as soon as every valid probe in it is resolved. The rate is 3.11 probes per cycle. The figure at 32 lengths still misses and is listed in the README
      - ``tb_kac_bloom`` figure ``bloom_full_groups``, ``acl4k_len24``, ``acl4k_len32``
    * - DR16
      - The first full-size synthesis counted 103,203 standard cells against a budget of 50,000. The key store (23,268 cells) and the 64-entry trie-queue pool with three read ports (18,631) were the largest parts
      - High
      - The key store moved to three 1R1W register files, one per reader. The trie-queue pool keeps each context's head in a register and the rest in register files. The result slots moved to register files behind a two-entry head cache. The filter window was restructured as for DR15, and each probe shares one CRC network between IPv4 and IPv6
      - ``make synth``, cells per unit
+   * - DR17
+     - Three or more tries for one context arrive back to back while its trie queue is refilled. A push in the refill read cycle writes the link of the list's only entry, so a refill that took the stale link would lose the new trie and leak its pool entry, and 64 leaks would hang the root unit. A push while the head register is empty during a refill could also overtake the queue
+     - High
+     - None needed. A take of a single-entry list that meets a push restarts the list at the new entry and never uses the link. A push goes to the head register, and the walk starts an arriving trie directly, only when nothing is queued or being refilled. Assertions now check that every pushed entry leaves in push order and that the pool is empty when every context is idle
+     - ``tb_kac_walk`` phase "root transfers meeting queue refills" (every refill phase with 1 to 4 or more listed entries), assertions ``pool_order_a``, ``pool_mirror_a``, ``pool_drained_a``, ``idle_queue_a``, ``many_tries``
+   * - DR18
+     - The head (slot 5) leaves in cycle t, so the head cache refill reads slot 7 in t. A result for slot 7 is written in t, or in t+1 when the read data return, or a key is allocated to slot 7 in t while only slots 5 and 6 are taken. A cache that kept the register file's old data would return the right tag with a wrong result, or a wrong tag and a stale epoch that lets the drain epoch run ahead
+     - High
+     - None needed. A result for a cached slot or for the slot being fetched is written straight into the cache and wins over read data returning in the same cycle. A key allocated while fewer than two other slots are taken goes straight into the cache and starts no read
+     - ``make formal`` (``kac_rob`` properties ``rob_head_payload``, ``rob_watch_result``, ``rob_watch_drain`` and a cover of each collision), ``tb_kac_rob``
+   * - DR19
+     - An IPv4 key carries non-zero bits above bit 31 of its address fields (an IPv4-mapped address). They must reach neither the CRC nor either compare lane, and the CRC's length byte must be the true length 1 to 32, where the shared CRC network sees IPv4 lengths raised by 96
+     - High
+     - None needed. The hash mask clears the upper 96 bits, the length byte is the true length, and a per-table constant corrects the CRC. The compare lanes use only address bits 31:0
+     - ``tb_kac_hash`` phase ``ipv4_upper`` (every length 1 to 32), ``tb_kac_walk`` (random 128-bit keys on both lanes), ``ipv4_upper_bits``
+   * - DR20
+     - A window row that resolved before it became the head, and the empty last group of a key whose table has no enabled length (every key after reset), never retire under a rule that retires the head row in the cycle its last read returns. Four head-row probes whose k1 fall in one bank take four cycles, not two
+     - Low
+     - None needed in the RTL, which retires a head row once every valid probe in it is resolved. The microarchitecture document said otherwise and was corrected, and the one-bank timing was measured at four cycles
+     - ``tb_kac_bloom`` retirement cases and figure ``bloom_one_bank_group``
+   * - DR21
+     - At 3.11 probes per cycle the front end needs about n/3.11 cycles per lookup at n enabled source lengths, so the IPv4 throughput target is crossed from about 27 lengths, not only at 32
+     - Medium
+     - None. The target is met up to 24 enabled lengths and missed from 26, where the filter sustains about 3.0 probes per cycle on the generated set. The misses are listed as known issues
+     - ``acl4k_len24``, ``acl4k_len26``, ``acl4k_len27``, ``acl4k_len28``, ``acl4k_len32``
