@@ -112,7 +112,7 @@ The ACL-style sets are drawn by ``kac_ruleset.py`` with these parameters. Each s
    * - Priority
      - Sorted by source length plus half the destination length plus Gaussian noise of deviation 12, source wildcards last
    * - Source-length sweep
-     - ``acl4k_len16``, ``acl4k_len24`` and ``acl4k_len32`` take exactly 16, 24 and 32 distinct source lengths: the twelve lengths above first, then the longest missing ones
+     - ``acl4k_len16``, ``acl4k_len24``, ``acl4k_len25``, ``acl4k_len26``, ``acl4k_len27``, ``acl4k_len28`` and ``acl4k_len32`` take exactly 16, 24, 25, 26, 27, 28 and 32 distinct source lengths: the twelve lengths above first, then the longest missing ones
    * - Keys
      - Half drawn inside a random rule (random bits below each prefix, ports inside the ranges, TCP, UDP or ICMP for a wildcard protocol), half random (random addresses and source port, a well-known destination port half the time, TCP, UDP, ICMP or a random protocol)
 
@@ -203,12 +203,24 @@ The findings are DR1 to DR14 of the document "Design review".
      - Keys with ten positive nested prefixes each, longest prefix lowest priority, so every trie is walked. Meant to fill the trie-queue pool
      - 3,000 rules, 2,000 keys
      - DR14
+   * - ``ipv4_upper_bits``
+     - Four IPv4 tables (1, 2, 4 and 6) whose keys carry non-zero bits above bit 31 of both addresses, drawn at random, as an IPv4-mapped address, all ones or a single bit. Table 1 enables every source length from 1 to 32 with nested prefixes, and the other tables hold /1 and /32 source prefixes crossed with /32 and /1 destinations. Every result must equal the reference, and the filter monitor checks the hash of every probe and that no entered prefix probes negative
+     - 719 rules, 2,070 keys
+     - Requirements
+   * - ``update_node_publish_v4``
+     - Eight updates of an IPv4 table, each published by a node commit that changes one pointer of a reachable word. They insert into the middle and at the tail of a list at depth 6, delete from that list, replace a subtree, graft one onto a null child, prune one, and insert into a list at the root of a trie and of the wildcard trie. Every publish must see at least 16 lookups outstanding, and each result must match the version before or after it
+     - 1,000 rules, 2,000 keys
+     - Requirements
+   * - ``update_node_publish_v6``
+     - The same seven updates on an IPv6 table, without the wildcard trie. Each publish commits only the bank-0 word of the pair, which holds the pointers
+     - 640 rules, 2,000 keys
+     - Requirements
    * - ``acl4k``
      - Throughput over 20,000 lookups with no back-pressure, at most 8.6 cycles per lookup
      - 4,096 rules
      - DR7
-   * - ``acl4k_len16``, ``acl4k_len24``, ``acl4k_len32``
-     - Throughput against the number of enabled source lengths
+   * - ``acl4k_len16``, ``acl4k_len24``, ``acl4k_len25``, ``acl4k_len26``, ``acl4k_len27``, ``acl4k_len28``, ``acl4k_len32``
+     - Throughput against the number of enabled source lengths, at most 8.6 cycles per lookup at each. The filter retires about 3.1 probes per cycle at full groups, so the target is crossed in the high twenties, and 26 to 28 locate the crossing
      - 4,096 rules, 20,000 keys
      - DR8
    * - ``ipv6_2k``
@@ -220,11 +232,11 @@ The findings are DR1 to DR14 of the document "Design review".
      - 32 rules, 16 keys
      - DR5
    * - ``latency_ipv6_128``
-     - Idle latency with 128 lengths enabled and the only positive at length 3. Measured and reported
+     - Idle latency with 128 lengths enabled and the only positive at length 3. At most 48 cycles
      - 128 rules, 16 keys
      - DR6
 
-The following findings need tests that use the cases above in another way, and the testbench adds them: a ``BOUND`` write under traffic on ``bound_cases`` (DR10), a reset in mid-traffic followed by a full reload, with a key and a host access in the first cycle after reset (DR13), and result back-pressure that fills all 32 result slots. DR9 is covered by the cell count of ``make synth``, not by a test.
+The following findings need tests that use the cases above in another way, and the testbench adds them: a ``BOUND`` write under traffic on ``bound_cases`` (DR10), a reset in mid-traffic followed by a full reload, with a key and a host access in the first cycle after reset (DR13), and result back-pressure that fills all 32 result slots. The latency target is also measured on the generated keys of ``acl4k`` and ``ipv6_2k`` (tests ``latency_acl4k`` and ``latency_ipv6_2k``). DR9 is covered by the cell count of ``make synth``, not by a test.
 
 Generated set properties
 ------------------------
@@ -254,6 +266,26 @@ Generated set properties
      - 24
      - 11.8%, 11.9%
      - 1.59%
+   * - ``acl4k_len25``
+     - 512
+     - 25
+     - 11.7%, 11.6%
+     - 1.32%
+   * - ``acl4k_len26``
+     - 512
+     - 26
+     - 11.9%, 11.7%
+     - 1.34%
+   * - ``acl4k_len27``
+     - 512
+     - 27
+     - 11.8%, 11.8%
+     - 1.32%
+   * - ``acl4k_len28``
+     - 512
+     - 28
+     - 11.8%, 11.9%
+     - 1.13%
    * - ``acl4k_len32``
      - 512
      - 32
@@ -268,27 +300,281 @@ Generated set properties
 Cover points
 ------------
 
-.. list-table::
-   :header-rows: 1
-   :widths: 30 70
+Every point is a concurrent cover written with ``KAC_COVER`` from ``kac_assert.svh``. It sits in the unit that holds its state, or in the testbench module ``kac_tb_cover`` when it is seen at the ports or needs the case files. The name starts with its group: ``fe_``, ``walk_``, ``err_``, ``host_`` or ``flow_``. ``make coverage`` merges the runs of all tests and counts the points of each group in the tables below. It fails when a listed point is not compiled or never hit, and when the design holds a cover with a group prefix that the tables do not list. A point that no test can hit must be moved into a table titled "Not hit" in this section, with its reason in the last column. The report then prints it as a listed exclusion. No point is listed as not hit at present.
 
-   * - Group
-     - Points
-   * - Front end
-     - Positive lengths per key (0, 1, 2 to 4, 5 to 16, over 16). A repeated k1 dropped. Visited set full. A false positive that reaches a valid root. Root entry invalid, of the other key type, and beaten by its threshold. Bank conflict replay in each filter half. All 128 lengths of an IPv6 table
-   * - Walk
-     - Priority rule ending a trie by a match and by its ID. A list ended by a match, by an ID and by a null pointer. A walk reaching depth W. A trie skipped at its start by the best so far. The wildcard trie searched, skipped by its threshold, invalid, and of the other key type. The trie-queue pool full. Both banks read in one cycle. An IPv6 pair and an IPv4 word contending for a bank
-   * - Errors
-     - Bound overrun with the count equal to the bound. Node parity in bank 0, bank 1 and each word of an IPv6 pair. Root parity on a valid and on a wrong-type entry. A stopped lookup discarding later tries
-   * - Host
-     - Every commit target. A commit and a lookup read on one RAM word in one cycle. A key accepted in the cycle the commit epoch advances. A counter read in the cycle a result leaves. A read and a write in progress together
-   * - Flow control
-     - All 16 contexts busy. All 32 result slots taken. Key valid held while ready is low. Result ready low for over 100 cycles
+The covers of ``kac_walk`` are compiled only when ``FORMAL`` is not defined, because the cover task of the walk proof would otherwise have to reach them at its reduced sizes. Note that a test that fails stops at ``$fatal`` and writes no coverage, so its points count only when another test also hits them.
+
+.. list-table:: Front end
+   :header-rows: 1
+   :widths: 30 40 12 18
+
+   * - Cover
+     - Point
+     - Unit
+     - Hit by
+   * - ``fe_positive_lengths_0``
+     - The last token of a key closes it with no positive length
+     - ``kac_root``
+     - ``tables8_mix``
+   * - ``fe_positive_lengths_1``
+     - The same with one positive length
+     - ``kac_root``
+     - ``commit_in_flight``
+   * - ``fe_positive_lengths_2_to_4``
+     - The same with 2 to 4 positive lengths
+     - ``kac_root``
+     - ``example13``
+   * - ``fe_positive_lengths_5_to_16``
+     - The same with 5 to 16 positive lengths
+     - ``kac_root``
+     - ``many_tries``
+   * - ``fe_positive_lengths_over_16``
+     - The same with more than 16 positive lengths
+     - ``kac_root``
+     - ``visited_full``
+   * - ``fe_repeated_k1_dropped``
+     - A positive token whose k1 is already in the visited set is dropped without a root read
+     - ``kac_root``
+     - ``many_tries``
+   * - ``fe_visited_full``
+     - A positive token with a new k1 reads its root entry while the visited set holds 16 values
+     - ``kac_root``
+     - ``visited_full``
+   * - ``fe_false_positive_valid_root``
+     - A positive probe of a source prefix that is not in ``filter.txt`` reads a valid root entry of its key type
+     - ``kac_tb_cover``
+     - ``false_positive``
+   * - ``fe_root_invalid``
+     - A root entry read for a positive probe is invalid
+     - ``kac_root``
+     - ``commit_rewrite``
+   * - ``fe_root_other_type``
+     - A valid root entry read for a positive probe has the other key type
+     - ``kac_root``
+     - ``type_mismatch_k1``
+   * - ``fe_root_beaten``
+     - A valid root entry of the right type is dropped because its threshold is not below the best match
+     - ``kac_root``
+     - ``visited_full``
+   * - ``fe_filter_replay_k1``
+     - A probe that lost its bank in the k1 half is read again from the probe window
+     - ``kac_bloom``
+     - ``ipv4_random_1k``
+   * - ``fe_filter_replay_k2``
+     - The same in the k2 half
+     - ``kac_bloom``
+     - ``ipv4_random_1k``
+   * - ``fe_ipv6_all_lengths``
+     - A key of an IPv6 table with all 128 lengths enabled starts hashing
+     - ``kac_hash``
+     - ``ipv6_all_lengths``, ``tb_kac_hash``
+
+.. list-table:: Walk
+   :header-rows: 1
+   :widths: 30 40 12 18
+
+   * - Cover
+     - Point
+     - Unit
+     - Hit by
+   * - ``walk_prio_end_match``
+     - A priority rule ends its trie by a match
+     - ``kac_match``
+     - ``tables8_mix``
+   * - ``walk_prio_end_id``
+     - A priority rule that does not match ends its trie because its ID is not below the best
+     - ``kac_match``
+     - ``ipv4_random_1k``
+   * - ``walk_list_end_match``
+     - An ordinary word ends its list by a match
+     - ``kac_match``
+     - ``commit_in_flight``
+   * - ``walk_list_end_id``
+     - An ordinary word that does not match ends its list because its ID is not below the best
+     - ``kac_match``
+     - ``ipv4_random_1k``
+   * - ``walk_list_end_null``
+     - An ordinary word that does not match and beats the best ends its list by a null next pointer
+     - ``kac_match``
+     - ``many_tries``
+   * - ``walk_depth_w``
+     - A node word at depth W (32 or 128) is read
+     - ``kac_match``
+     - ``deep_trie``, ``tb_kac_walk``
+   * - ``walk_trie_skipped_by_best``
+     - A trie taken from the queue is skipped without a read because its threshold is not below the best
+     - ``kac_walk``
+     - ``ipv4_random_1k``
+   * - ``walk_wild_searched``
+     - The wildcard trie starts with a read
+     - ``kac_walk``
+     - ``tables8_mix``
+   * - ``walk_wild_skipped``
+     - The wildcard trie is skipped at its start by its threshold
+     - ``kac_walk``
+     - ``tables8_mix``
+   * - ``walk_wild_invalid``
+     - The wildcard register is read with its valid bit clear
+     - ``kac_walk``
+     - ``many_tries``
+   * - ``walk_wild_other_type``
+     - The wildcard register is read with valid set and the other key type
+     - ``kac_walk``
+     - ``wildcard_key_type``
+   * - ``walk_pool_full``
+     - A trie waits at the root unit because the trie-queue pool is full
+     - ``kac_walk``
+     - ``many_tries``
+   * - ``walk_both_banks``
+     - Two IPv4 words, one in each bank, are read in one cycle
+     - ``kac_walk``
+     - ``many_tries``
+   * - ``walk_pair_ipv4_contend``
+     - An IPv6 context and an IPv4 context are ready for a read in the same cycle
+     - ``kac_walk``
+     - ``tables8_mix``
+
+.. list-table:: Errors
+   :header-rows: 1
+   :widths: 30 40 12 18
+
+   * - Cover
+     - Point
+     - Unit
+     - Hit by
+   * - ``err_overrun_at_bound``
+     - A lookup with a non-zero bound overruns when its read count equals the bound
+     - ``kac_walk``
+     - ``bound_cases``
+   * - ``err_node_parity_bank0``
+     - An IPv4 word read from bank 0 fails parity
+     - ``kac_match``
+     - ``node_parity_bank0``, ``tb_kac_walk``
+   * - ``err_node_parity_bank1``
+     - An IPv4 word read from bank 1 fails parity
+     - ``kac_match``
+     - ``node_parity``
+   * - ``err_node_parity_pair_word0``
+     - The bank-0 word of an IPv6 pair fails parity
+     - ``kac_match``
+     - ``node_parity``
+   * - ``err_node_parity_pair_word1``
+     - The bank-1 word of an IPv6 pair fails parity
+     - ``kac_match``
+     - ``node_parity``
+   * - ``err_root_parity_valid``
+     - A root entry that fails parity reads as valid with the key's type
+     - ``kac_root``
+     - ``root_parity``
+   * - ``err_root_parity_other_type``
+     - A root entry that fails parity reads as valid with the other key type
+     - ``kac_root``
+     - ``root_parity``
+   * - ``err_stopped_discards_trie``
+     - A stopped or aborted lookup drops a trie that arrives or one from its queue
+     - ``kac_walk``
+     - ``bound_cases``
+
+.. list-table:: Host
+   :header-rows: 1
+   :widths: 30 40 12 18
+
+   * - Cover
+     - Point
+     - Unit
+     - Hit by
+   * - ``host_commit_node0``
+     - A commit to node bank 0
+     - ``kac_reg``
+     - every loaded case
+   * - ``host_commit_node1``
+     - A commit to node bank 1
+     - ``kac_reg``
+     - every loaded case
+   * - ``host_commit_root``
+     - A commit to the root table
+     - ``kac_reg``
+     - every loaded case
+   * - ``host_commit_filter``
+     - A commit to the Bloom filter
+     - ``kac_reg``
+     - every loaded case
+   * - ``host_commit_read_filter``
+     - A filter commit takes a bank in the cycle where a probe needs the same word
+     - ``kac_bloom``
+     - ``commit_rewrite``, ``tb_kac_bloom``
+   * - ``host_commit_read_root``
+     - A root commit holds back the read of the same entry
+     - ``kac_root``
+     - ``commit_rewrite``
+   * - ``host_commit_read_node``
+     - A node commit takes a bank in the cycle where a ready context needs the same word
+     - ``kac_walk``
+     - ``commit_rewrite``, ``tb_kac_walk``
+   * - ``host_key_at_epoch_step``
+     - A key is accepted in the cycle at whose end the commit epoch advances
+     - ``kac_tb_cover``
+     - ``bound_change``
+   * - ``host_counter_read_at_result``
+     - A read of ``LOOKUPS``, ``HITS``, ``OVERRUNS`` or ``PARITY_ERRORS`` is accepted in the cycle a result leaves
+     - ``kac_tb_cover``
+     - ``commit_rewrite``
+   * - ``host_read_write_together``
+     - A write and a read are both accepted and not yet answered
+     - ``kac_tb_cover``
+     - ``reset_mid_traffic``
+
+.. list-table:: Flow control
+   :header-rows: 1
+   :widths: 30 40 12 18
+
+   * - Cover
+     - Point
+     - Unit
+     - Hit by
+   * - ``flow_contexts_all_busy``
+     - All 16 lookup contexts are busy
+     - ``kac_keyq``
+     - ``ipv4_random_1k``
+   * - ``flow_result_slots_full``
+     - 32 accepted keys have no result yet
+     - ``kac_tb_cover``
+     - ``backpressure_full``
+   * - ``flow_key_held_not_ready``
+     - ``key_valid_i`` is high while ``key_ready_o`` is low
+     - ``kac_tb_cover``
+     - ``ipv4_random_1k``
+   * - ``flow_result_stall_over_100``
+     - A result has waited with ``res_ready_i`` low for more than 100 cycles
+     - ``kac_tb_cover``
+     - ``backpressure_full``
+
+Four top-level tests exist to reach points that the other top-level tests miss. The unit testbenches hit some of these points as well.
+
+.. list-table:: Tests for cover points
+   :header-rows: 1
+   :widths: 20 62 18
+
+   * - Test
+     - What it checks
+     - Case
+   * - ``commit_rewrite``
+     - Commits every loaded node word, valid root entry and non-zero filter word again with its own value while the keys run six times, so that commits meet lookup reads of the same word. It first adds the filter bits of four key prefixes whose k1 has no valid root entry. Every result must still equal the reference. ``LOOKUPS`` and ``HITS`` are read throughout, and each value must lie between the counts before and after the read
+     - ``example13``
+   * - ``node_parity_bank0``
+     - One busy bank-0 IPv4 word committed with wrong parity. The keys that reach it expect the parity error, the others the reference result. In ``node_parity`` every key that reaches the corrupted bank-0 word meets the corrupted bank-1 word first
+     - 500 rules, 1,500 keys
+   * - ``deep_trie``
+     - An IPv4 and an IPv6 table, each with one trie that holds a rule at every destination length of one path, and keys that leave the path at every depth or reach depth W
+     - 162 rules, 400 keys
+   * - ``ipv6_all_lengths``
+     - The ``latency_ipv6_128`` case as an ordinary test with key stalls and back-pressure. The latency test stops at its missed target and writes no coverage
+     - ``latency_ipv6_128``
 
 Not covered
 -----------
 
-The cases never publish twice within one drain. The specification leaves that result undefined, so there is nothing to compare against. Epoch wrap at 2^16 needs 65,536 commits and is not run. A flipped filter bit, which the specification allows to cause a miss, is not injected. Updates generated by the builder always publish by a root-entry commit or a ``WILDCARD`` write. The third form, a node commit that changes one pointer of a reachable word, is not generated.
+The cases never publish twice within one drain. The specification leaves that result undefined, so there is nothing to compare against. A flipped filter bit, which the specification allows to cause a miss, is not injected.
 
 Testbench and tests
 -------------------
@@ -336,7 +622,7 @@ Running a test
    build/top/obj/Vkac_tb +verilator+rand+reset+2 +verilator+seed+1 +test=acl4k \
      +case=build/cases/acl4k +axi_fast +perf=throughput +figure=ipv4_throughput +target=8.6
 
-Other plusargs are ``+key_stall=<percent>`` (default 10), ``+sink_ready=<percent>`` (default 60) and ``+max_cycles=<n>`` (default 3,000,000), past which the watchdog fails the test. ``+axi_fast`` removes the host stalls to shorten the load of large cases.
+Other plusargs are ``+key_stall=<percent>`` (default 10), ``+sink_ready=<percent>`` (default 60) and ``+max_cycles=<n>`` (default 3,000,000), past which the watchdog fails the test. ``+axi_fast`` removes the host stalls to shorten the load of large cases. In an update case, ``+publish_in_flight=<n>`` fails the test unless at least n lookups were outstanding (accepted and not yet returned) in some cycle of every publishing write.
 
 Tests
 ~~~~~
@@ -368,14 +654,22 @@ Every test named after a case loads the case, sends all of its keys with random 
    * - ``bound_change``
      - ``bound_cases``
      - ``BOUND`` and ``DEFAULT_ACTION`` rewritten every 10 to 80 cycles under traffic, with bounds around each key's read count. Both overruns and clean results must occur
-   * - ``acl4k``, ``acl4k_len16``, ``acl4k_len24``, ``acl4k_len32``, ``ipv6_2k``
+   * - ``epoch_wrap``
+     - ``commit_in_flight``
+     - About 60,000 back-to-back ``DEFAULT_ACTION`` writes to a table with no keys bring the commit epoch to FFF8 under traffic. The results are then held until all 32 slots are taken, the publish lands at epoch FFFE and the epoch steps on past the wrap to 0040, while ``DRAIN_EPOCH`` must stay at the epoch of the oldest held key. After the results are released and the drain epoch has reached FFFE, the retired root word is overwritten with a catch-all rule of ID 0, which no version holds, and traffic continues on the new table. Every ``COMMIT_EPOCH`` and ``DRAIN_EPOCH`` read is checked against the epochs that the outstanding keys recorded
+   * - ``acl4k``, ``acl4k_len16``, ``acl4k_len24``, ``acl4k_len25``, ``acl4k_len26``, ``acl4k_len27``, ``acl4k_len28``, ``acl4k_len32``, ``ipv6_2k``
      - same name
      - Throughput with no key stalls and no back-pressure: cycles from the first key accepted to the last result, divided by the lookups
    * - ``latency_ipv4_32``, ``latency_ipv6_128``
      - same name
-     - One key at a time on an idle engine. The figure is the worst latency from key handshake to result over the keys with at most four positive probes (counted by the filter monitor) and at most eight node reads
+     - Idle latency on the directed latency sets, as defined below
+   * - ``latency_acl4k``, ``latency_ipv6_2k``
+     - ``acl4k``, ``ipv6_2k``
+     - Idle latency over all 20,000 generated keys of the set, as defined below
 
-A performance test prints one line per figure, such as ``FIGURE ipv4_throughput cycles_per_lookup=6.04 target<=8.6``, with ``MISSED`` appended when the target is not met. A missed figure does not fail the test, and it is listed as a known issue.
+The latency target covers every lookup on an idle engine with at most four positive lengths and eight node reads, so the latency tests send one key at a time. Each key is offered four cycles after the previous result has left, with no back-pressure, and its latency is counted in cycles from the key handshake to the result handshake. A key qualifies when the filter monitor counts at most four positive probes for it and its reads value in ``keys.txt`` is at most eight. The other keys are sent and checked but not counted. The figure is the worst latency over the qualifying keys, and the mean is printed beside it.
+
+A performance test prints one line per figure, such as ``FIGURE ipv4_throughput cycles_per_lookup=6.04 target<=8.6`` or ``FIGURE latency_acl4k latency_cycles=43 mean=25.80 target<=48 keys=10203``, with ``MISSED`` appended when the target is not met. The test then finishes its other checks and fails with the reason ``missed target``. A test whose target is known to be missed is listed in ``dv/known_issues.txt``, so ``make test`` counts it as a known failure. A performance test run without ``+figure`` or ``+target`` fails at once.
 
 Readings of the specification
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -387,3 +681,48 @@ Where the interface specification leaves room, the testbench takes the following
 * ``PUBLISH`` lines are numbered by their order in ``prog.txt``, since rule lists are numbered consecutively.
 * Unaligned addresses and the bits of ``LENGTH1`` to ``LENGTH4`` above length 32 of an IPv4 table are not checked, because the specification does not say what they read back.
 * A commit out of range is checked for its response and for the unchanged epoch, but not for the RAM contents it must leave alone.
+* An epoch read may return any value that the epoch held between the cycle its address was accepted and the cycle its data was taken. A key accepted while a commit or table-register write is open may record the epoch from before or after that write, because the specification places the step only before the write response.
+
+Formal proofs
+-------------
+
+``make formal`` runs SymbiYosys on the reorder buffer and on the walk engine at reduced sizes. Each proof has a ``prove`` task and a ``cover`` task, and the target fails unless every task passes. Both ``prove`` tasks close by k-induction, so their properties hold in every cycle at the reduced size, not only up to the depth. To run one proof, name its result file, for example ``make build/formal/kac_walk.result``, and read its log in ``build/formal/kac_walk.log``.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 14 34 26 26
+
+   * - Unit
+     - Size
+     - ``prove``
+     - ``cover``
+   * - ``kac_rob``
+     - 8 result slots
+     - k-induction at 12 global clock steps (6 cycles)
+     - 40 steps, 9 of 9 reached
+   * - ``kac_walk``
+     - 4 pool entries, 4 node words per bank, 3 active contexts, bounds of at most 3 reads
+     - k-induction at 4 cycles
+     - 24 cycles, 6 of 6 reached
+
+The reorder buffer proof runs from a global clock because the head cache is clock-gated. Its register files are replaced by an array model with the same read timing, in which a read of the word being written returns any value. The proof shows that:
+
+* slots leave in allocation order, each exactly once, and no more than 8 are taken,
+* a result that leaves equals the last value written to its slot since allocation, with the tag and commit epoch of that allocation, for any lookup the solver chooses to watch,
+* the drain epoch is the epoch of the oldest taken slot, or the commit epoch when no slot is taken,
+* the result payload holds while ``res_ready_i`` is low.
+
+The cover task reaches each way in which a write or an allocation can meet the refill of the head cache, and for each one a watched lookup that leaves afterwards. A result is written to the slot being fetched in the cycle the head leaves, a result is written in the cycle the fetched data return, or a key is allocated in the cycle the head leaves while only two slots are taken. The unit testbench ``tb_kac_rob`` forces the same three timings at every head position with the register-file wrappers in place, then runs random traffic with a full buffer and a reset in mid-traffic. It checks every result, tag, drain epoch and ``slot_avail_o`` against its own record of the slots, and fails unless each timing occurred at least 50 times and at every head position.
+
+The walk engine proof replaces the compare unit, the root unit, the host and the node RAM contents by free inputs. Assumptions hold them to the contracts between units: keys are allocated only to free contexts, tries arrive only for live contexts whose front end is not done and are held while stalled, and each lane answers two cycles after its read is issued. The proof shows that:
+
+* a lookup starts only on a free context and completes once, after its front end is done, with no trie queued and no read in flight,
+* a context has at most one node read in flight, and a lane answers only a read in flight,
+* no read is issued once the count has reached the bound latched at allocation,
+* a bank takes at most one read per cycle and none in the cycle of a commit to it,
+* the trie-queue pool neither loses nor creates entries, and each list holds only its own entries and links,
+* a trie leaves its context's queue unchanged and after every trie pushed before it, for any trie the solver chooses to watch.
+
+The induction needs invariants that tie the harness, the context states, the read counts, the scheduler ages and the pool lists to each other. They are kept at the end of the harness in ``dv/formal/kac_walk.sby`` and are proved with the rest.
+
+Every property listed above is also a concurrent assertion that runs in every simulation. So are the induction invariants of the walk proof, over all 16 contexts and 64 pool entries. Where the proof follows one trie of its choosing through the pool, simulation locates every queued trie in every cycle. Three invariants only restate the reduced sizes of the harness and have no simulation form (contexts past the third are never allocated, bounds are at most 3, and lane requests name one of the first three contexts). The induction invariants of the reorder buffer proof are checked only by that proof. Neither proof covers liveness, so that every lookup completes is shown by the cover traces and the simulation watchdog, not proved. The full sizes (32 result slots, 64 pool entries and 16 contexts) and the register-file macros are not proved.

@@ -746,6 +746,93 @@ module kac_walk
   end
 `endif
 
+  // The proof harness states the same invariants on its own, so these stay out of formal runs
+`ifndef FORMAL
+  kac_lane_req_t [NumLanes-1:0] resp_req_q;
+  logic stall_q;
+  kac_ctx_t stall_ctx_q;
+  logic [NumCtx-1:0] idle;
+  logic [NumCtx-1:0] starting;
+  logic [NumCtx-1:0] reading;
+  logic [NumCtx-1:0] finishing;
+  logic [NumCtx-1:0] state_legal;
+  logic [NumCtx-1:0] pending_ok;
+  logic [NumCtx-1:0] count_ok;
+  logic [NumLanes-1:0] resp_due_ok;
+  logic lanes_ok;
+
+  // Name the reads whose verdicts are due in this cycle, and the context of a stalled trie
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      resp_req_q  <= '0;
+      stall_q     <= 1'b0;
+      stall_ctx_q <= '0;
+    end else begin
+      resp_req_q  <= lane_req_q;
+      stall_q     <= trie_valid_i && !trie_ready_o;
+      stall_ctx_q <= trie_i.ctx;
+    end
+  end
+
+  always_comb begin
+    for (int unsigned c = 0; c < NumCtx; c++) begin
+      int unsigned pending;
+
+      // Decode the state
+      idle[c] = state_q[c] == CtxIdle;
+      starting[c] = state_q[c] == CtxStart;
+      reading[c] = state_q[c] == CtxRead;
+      finishing[c] = state_q[c] == CtxFinish;
+      state_legal[c] = state_q[c] <= CtxFinish;
+
+      // Count the lanes that name this context, one stage after issue and at the verdict
+      pending = 0;
+      for (int unsigned l = 0; l < NumLanes; l++) begin
+        pending += 32'(lane_req_q[l].valid && (lane_req_q[l].ctx == kac_ctx_t'(c)));
+        pending += 32'(resp_req_q[l].valid && (resp_req_q[l].ctx == kac_ctx_t'(c)));
+      end
+      pending_ok[c] = pending == 32'(reading[c]);
+
+      // Check the reads taken against the bound and the remaining budget
+      count_ok[c] = !live_q[c] ||
+          ((reads_q[c] + (BoundW + 1)'(budget[c]) == (BoundW + 1)'(bound_q[c])) &&
+           (reads_q[c] <= (BoundW + 1)'(bound_q[c])));
+    end
+
+    for (int unsigned l = 0; l < NumLanes; l++) begin
+      resp_due_ok[l] = (lane_resp_i[l].valid == resp_req_q[l].valid) &&
+          (!lane_resp_i[l].valid || (lane_resp_i[l].ctx == resp_req_q[l].ctx));
+    end
+
+    lanes_ok = (!lane_req_q[0].valid || live_q[lane_req_q[0].ctx]) &&
+        (!lane_req_q[1].valid || live_q[lane_req_q[1].ctx]) &&
+        !(lane_req_q[0].valid && lane_req_q[1].valid && (lane_req_q[0].ctx == lane_req_q[1].ctx));
+  end
+
+  // Context state against the reference state
+  `KAC_ASSERT(state_legal_a, &state_legal)
+  `KAC_ASSERT(front_done_a, fe_done_q == front_q)
+  `KAC_ASSERT(flight_state_a, flight_q == reading)
+  `KAC_ASSERT(stop_cause_a, (overrun_q & parity_q) == '0)
+  `KAC_ASSERT(stop_state_a, (live_q & stopped & ~(starting | finishing)) == '0)
+  `KAC_ASSERT(wild_front_a, (wild_done_q & ~fe_done_q) == '0)
+  `KAC_ASSERT(finish_front_a, (finishing & ~fe_done_q) == '0)
+
+  // A stalled trie still belongs to a live lookup whose front end is running
+  `KAC_ASSERT(trie_held_a, !stall_q || (live_q[stall_ctx_q] && !front_q[stall_ctx_q]))
+
+  // Reads in flight, their lanes and the read count
+  `KAC_ASSERT(lane_resp_due_a, &resp_due_ok)
+  `KAC_ASSERT(pending_read_a, &pending_ok)
+  `KAC_ASSERT(lane_req_live_a, lanes_ok)
+  `KAC_ASSERT(read_count_a, &count_ok)
+  `KAC_ASSERT(ready_budget_a, (ready & budget_empty) == '0)
+
+  // Queues of idle and finishing contexts, and of contexts past their wildcard trie
+  `KAC_ASSERT(rest_queue_a, ((idle | finishing) & (queued | u_pool.step_q)) == '0)
+  `KAC_ASSERT(wild_queue_a, (live_q & wild_done_q & (u_pool.listed_q | u_pool.fill_q)) == '0)
+`endif
+
   // Keep the cover points out of the formal runs, whose cover task would have to reach them all
   // at the reduced sizes of the proof
 `ifndef FORMAL

@@ -442,6 +442,82 @@ module kac_walk_pool
 
   `KAC_ASSERT(pool_order_a, &order_ok)
   `KAC_ASSERT(pool_mirror_a, &mirror_ok)
+
+  // Follow every list and every queue through the body, as the proof does for its watched trie.
+  // The macro build has no stored words to look at, so there only the reads are checked.
+  logic [ NumCtx-1:0] step_ok;
+  logic [ NumCtx-1:0] chain_ok;
+  logic [ NumCtx-1:0] content_ok;
+  logic [Entries-1:0] stored_ok;
+
+  always_comb begin
+    for (int unsigned c = 0; c < NumCtx; c++) begin
+      idx_t next;
+      idx_t entry;
+      int unsigned owned;
+      int unsigned front;
+      int found;
+
+      // Check the link read for a list step
+      next = link_q[first_q[c]];
+      step_ok[c] = !step_q[c] ||
+          ((link_data == next) && !free_q[next] && (owner_q[next] == kac_ctx_t'(c)));
+
+      // Walk from the first entry and meet the last after every owned entry
+      owned = 0;
+      for (int unsigned e = 0; e < Entries; e++) begin
+        owned += 32'(!free_q[e] && (owner_q[e] == kac_ctx_t'(c)));
+      end
+      entry = step_q[c] ? next : first_q[c];
+      found = -1;
+      for (int k = 0; k < Entries; k++) begin
+        if (found < 0 && entry == last_q[c]) begin
+          found = k;
+        end
+        entry = link_q[entry];
+      end
+      chain_ok[c] = listed_q[c] ? (found == int'(owned) - 1) : (owned == 0);
+
+      // Find each mirrored entry in the head register, the returning body read or the list
+      content_ok[c] = 32'(length_q[c]) == expected_q[c].size();
+      front = 32'(head_valid_q[c]) + 32'(fill_q[c]);
+      entry = step_q[c] ? next : first_q[c];
+      for (int k = 0; k < expected_q[c].size(); k++) begin
+        if (32'(k) < front) begin
+          if (head_valid_q[c]) begin
+            content_ok[c] &= (head_ptr_o[c] == expected_q[c][k].ptr) &&
+                (head_threshold_o[c] == expected_q[c][k].threshold);
+          end else begin
+            content_ok[c] &= fill_data == expected_q[c][k];
+          end
+        end else begin
+          content_ok[c] &= listed_q[c] && !free_q[entry];
+`ifndef KAC_MACROS
+          content_ok[c] &= entry_t'(u_body.mem[entry]) == expected_q[c][k];
+`endif
+          entry = link_q[entry];
+        end
+      end
+    end
+
+    // Compare stored links with their reference, except at the end of each list
+    for (int unsigned e = 0; e < Entries; e++) begin
+`ifdef KAC_MACROS
+      stored_ok[e] = 1'b1;
+`else
+      stored_ok[e] = free_q[e] || (last_q[owner_q[e]] == idx_t'(e)) || (u_link.mem[e] == link_q[e]);
+`endif
+    end
+  end
+
+  // Loads, list steps and the lists
+  `KAC_ASSERT(pool_step_listed_a, (step_q & ~listed_q) == '0)
+  `KAC_ASSERT(pool_fill_head_a, (fill_q & head_valid_q) == '0)
+  `KAC_ASSERT(pool_one_load_a, at_most_one(fill_q) && at_most_one(step_q))
+  `KAC_ASSERT(pool_step_link_a, &step_ok)
+  `KAC_ASSERT(pool_chain_a, &chain_ok)
+  `KAC_ASSERT(pool_content_a, &content_ok)
+  `KAC_ASSERT(pool_stored_link_a, &stored_ok)
 `endif
 
 `ifdef FORMAL

@@ -53,6 +53,18 @@ module kac_walk_sched
     return (vector & (vector - NumCtx'(1))) == '0;
   endfunction
 
+  // True when the age relation is transitive
+  function automatic logic ordered(logic [NumCtx-1:0][NumCtx-1:0] age);
+    for (int unsigned i = 0; i < NumCtx; i++) begin
+      for (int unsigned j = 0; j < NumCtx; j++) begin
+        if (age[i][j] && ((age[j] & ~age[i]) != '0)) begin
+          return 1'b0;
+        end
+      end
+    end
+    return 1'b1;
+  endfunction
+
   // Pick the oldest member of a set
   function automatic logic [NumCtx-1:0] oldest(logic [NumCtx-1:0] set,
                                                logic [NumCtx-1:0][NumCtx-1:0] age);
@@ -111,6 +123,9 @@ module kac_walk_sched
   `KAC_ASSERT(select_progress_a, |finish_req_i == |finish_sel_o)
   `KAC_ASSERT(load_select_a, at_most_one(load_sel_o
               ) && ((load_sel_o & ~load_req_i) == '0) && (|load_req_i == |load_sel_o))
+
+  // Admission ages
+  `KAC_ASSERT(age_order_a, ordered(older))
 
 `ifdef FORMAL
   always_comb begin

@@ -977,6 +977,10 @@ def case_acl4k_len24(out):
     big_case(out, "acl4k_len24", kt.IPV4, 4096, rs.spread_lengths(24, 32))
 
 
+def case_acl4k_len25(out):
+    big_case(out, "acl4k_len25", kt.IPV4, 4096, rs.spread_lengths(25, 32))
+
+
 def case_acl4k_len26(out):
     big_case(out, "acl4k_len26", kt.IPV4, 4096, rs.spread_lengths(26, 32))
 
@@ -1063,6 +1067,7 @@ CASES = {
     "acl4k": case_acl4k,
     "acl4k_len16": case_acl4k_len16,
     "acl4k_len24": case_acl4k_len24,
+    "acl4k_len25": case_acl4k_len25,
     "acl4k_len26": case_acl4k_len26,
     "acl4k_len27": case_acl4k_len27,
     "acl4k_len28": case_acl4k_len28,

@@ -4,7 +4,7 @@ TOP_TESTS := example13 ipv4_random_1k ipv6_random tables8_mix k1_collision false
   visited_full commit_in_flight back_to_back_publish wildcard_key_type type_mismatch_k1 \
   moved_to_wildcard long_list bound_cases node_parity root_parity full_update many_tries \
   ipv4_upper_bits update_node_publish_v4 update_node_publish_v6 \
-  acl4k acl4k_len16 acl4k_len24 acl4k_len26 acl4k_len27 acl4k_len28 acl4k_len32 ipv6_2k \
+  acl4k acl4k_len16 acl4k_len24 acl4k_len25 acl4k_len26 acl4k_len27 acl4k_len28 acl4k_len32 ipv6_2k \
   latency_ipv4_32 latency_ipv6_128 latency_acl4k latency_ipv6_2k \
   regs axi_split_write reset_mid_traffic backpressure_full bound_change
 
@@ -27,6 +27,7 @@ ARGS_long_list := +axi_fast
 ARGS_acl4k := +axi_fast +perf=throughput +figure=ipv4_throughput +target=8.6
 ARGS_acl4k_len16 := +axi_fast +perf=throughput +figure=ipv4_throughput_len16 +target=8.6
 ARGS_acl4k_len24 := +axi_fast +perf=throughput +figure=ipv4_throughput_len24 +target=8.6
+ARGS_acl4k_len25 := +axi_fast +perf=throughput +figure=ipv4_throughput_len25 +target=8.6
 ARGS_acl4k_len26 := +axi_fast +perf=throughput +figure=ipv4_throughput_len26 +target=8.6
 ARGS_acl4k_len27 := +axi_fast +perf=throughput +figure=ipv4_throughput_len27 +target=8.6
 ARGS_acl4k_len28 := +axi_fast +perf=throughput +figure=ipv4_throughput_len28 +target=8.6
