@@ -130,5 +130,5 @@ Two faults of the plan showed up only when the RTL was measured, and their fixes
    * - DR21
      - At 3.11 probes per cycle the front end needs about n/3.11 cycles per lookup at n enabled source lengths, so the IPv4 throughput target is crossed from about 27 lengths, not only at 32
      - Medium
-     - None. The target is met up to 24 enabled lengths and missed from 26, where the filter sustains about 3.0 probes per cycle on the generated set. The misses are listed as known issues
-     - ``acl4k_len24``, ``acl4k_len26``, ``acl4k_len27``, ``acl4k_len28``, ``acl4k_len32``
+     - None. The target is met up to 24 enabled lengths and missed from 25, where the filter sustains about 3.0 probes per cycle on the generated set. The misses are listed as known issues
+     - ``acl4k_len24`` to ``acl4k_len28``, ``acl4k_len32``
