@@ -382,6 +382,75 @@ module kac_rob
       watch_leaves |-> watch_written_q && res_tag_o == watch_tag_q && res_o == watch_result_q)
   `KAC_ASSERT(rob_watch_drain, watch_q && watch_ahead_q == '0 |-> drain_epoch_o == watch_epoch_q)
 
+  // The proof states the induction invariants below on its own, so they stay out of formal runs
+  kac_rob_idx_t              second_idx;
+  logic                      second_taken;
+  logic                      second_done;
+  kac_result_t               second_result;
+  kac_result_t               second_cached;
+  kac_rob_info_t             watch_info;
+  logic          [Depth-1:0] written_q;
+  logic          [Depth-1:0] seq_ok;
+
+  assign second_idx = head_idx + 1'b1;
+  assign second_taken = count >= kac_rob_ptr_t'(CacheDepth);
+  assign second_done = second_taken && complete_q[second_idx];
+  assign second_result = slot_result[second_idx];
+  assign second_cached = cache_result[second_idx[0]];
+  assign watch_info = '{tag: watch_tag_q, epoch: watch_epoch_q};
+
+  // Mark each slot written since its allocation
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      written_q <= '0;
+    end else begin
+      if (push) begin
+        written_q[tail_idx] <= 1'b0;
+      end
+      if (wr_i.valid) begin
+        written_q[wr_i.slot[IdxW-1:0]] <= 1'b1;
+      end
+    end
+  end
+
+  // Count each taken slot from the head
+  always_comb begin
+    kac_rob_idx_t offset;
+    for (int unsigned slot = 0; slot < Depth; slot++) begin
+      offset       = kac_rob_idx_t'(slot) - head_idx;
+      seq_ok[slot] = !taken[slot] || (slot_seq_q[slot] == pop_seq_q + kac_rob_seq_t'(offset));
+    end
+  end
+
+  // Sequence numbers and complete flags of every taken slot
+  `KAC_ASSERT(rob_slot_seq, &seq_ok)
+  `KAC_ASSERT(rob_slot_complete, ((complete_q ^ written_q) & taken) == '0)
+
+  // Head cache against the slot store
+  `KAC_ASSERT(rob_head_cache_info, !empty |-> cache_info[head_idx[0]] == slot_info[head_idx])
+  `KAC_ASSERT(rob_head_cache_result,
+              !empty && complete_q[head_idx] |-> cache_result[head_idx[0]] == slot_result[head_idx])
+
+  // Second slot, held in the cache or arriving from the register files
+  `KAC_ASSERT(rob_second_cache_info,
+              second_taken && !arrive_q |-> cache_info[second_idx[0]] == slot_info[second_idx])
+  `KAC_ASSERT(rob_second_cache_result, second_done && !arrive_q |-> second_cached == second_result)
+  `KAC_ASSERT(rob_arrive_info, second_taken && arrive_q |-> fetch_info == slot_info[second_idx])
+  `KAC_ASSERT(rob_arrive_complete,
+              second_taken && arrive_q && arrive_complete_q |-> complete_q[second_idx])
+  `KAC_ASSERT(rob_arrive_result,
+              second_taken && arrive_q && arrive_complete_q |-> fetch_result == second_result)
+  `KAC_ASSERT(rob_arrive_direct_result,
+              second_done && arrive_q && !arrive_complete_q |-> second_cached == second_result)
+
+  // Watched slot against the slot store
+  `KAC_ASSERT(rob_watch_slot, watch_q |-> watch_slot_q == head_idx + watch_ahead_q[IdxW-1:0])
+  `KAC_ASSERT(rob_watch_info, watch_q |-> slot_info[watch_slot_q] == watch_info)
+  `KAC_ASSERT(rob_watch_complete, watch_q |-> complete_q[watch_slot_q] == watch_written_q)
+  `KAC_ASSERT(rob_watch_written,
+              watch_q && watch_written_q |-> slot_result[watch_slot_q] == watch_result_q)
+
+  // Known outputs and cover points
   `KAC_ASSERT_KNOWN(rob_res_valid_known, res_valid_o)
   `KAC_ASSERT_KNOWN(rob_slot_avail_known, slot_avail_o)
   `KAC_ASSERT_KNOWN(rob_res_payload_known, res_valid_o ? {res_tag_o, res_o} : '0)
