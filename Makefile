@@ -3,7 +3,7 @@
 SHELL := /bin/bash
 .SHELLFLAGS := -o pipefail -c
 .DEFAULT_GOAL := ci
-.PHONY: ci lint test elab synth formal coverage mutants cases clean FORCE
+.PHONY: ci lint test elab synth pnr gate gate-test gate-reset formal coverage mutants cases clean FORCE
 
 BUILD := build
 SEED ?= 1
@@ -206,6 +206,97 @@ synth:
 	  KAC_MACROS="$$(sed -n 's/^KAC_MACROS = //p' syn/config.mk)" \
 	  sta -no_init -exit syn/sta.tcl > $(BUILD)/synth/sta.log 2>&1 || { tail -n 30 $(BUILD)/synth/sta.log; exit 1; }
 	@syn/summary.sh $(BUILD)/synth | tee $(BUILD)/synth/summary.txt
+
+# Layout --------------------------------------------------------------------
+
+PNR_UNITS := kac_reg kac_keyq kac_hash kac_bloom kac_root kac_walk kac_match kac_rob
+PNR_NODE_WORDS := 256
+PNR_JOBS ?= 2
+NUM_CORES ?= $(shell nproc)
+PNR_CORES = $(shell echo $$(( $(NUM_CORES) / $(PNR_JOBS) > 0 ? $(NUM_CORES) / $(PNR_JOBS) : 1 )))
+
+# Run the flow on unit $(1) with MAKEFLAGS cleared, so that the options of
+# this make, -j among them, do not reach the flow
+pnr_flow = MAKEFLAGS= TMPDIR=/tmp KAC_ROOT=$(CURDIR) KAC_UNIT=$(1) KAC_NODE_WORDS=$(PNR_NODE_WORDS) \
+  NUM_CORES=$(PNR_CORES) $(MAKE) --no-print-directory -C $(FLOW_HOME) \
+  DESIGN_CONFIG=$(CURDIR)/syn/config.mk WORK_HOME=$(CURDIR)/$(BUILD)/pnr/$(1)
+
+pnr:
+	@echo "lay out $(words $(PNR_UNITS)) units, $(PNR_JOBS) at a time with $(PNR_CORES) cores each"
+	@$(MAKE) --no-print-directory -k -j$(PNR_JOBS) $(PNR_UNITS:%=$(BUILD)/pnr/%/layout.status) || true
+	@syn/pnr_report.py $(PNR_UNITS:%=$(BUILD)/pnr/%) | tee $(BUILD)/pnr/report.txt
+
+# The corner log is removed first, so that a unit whose flow fails this time
+# shows up in the report as missing rather than with the figures of an old run
+$(BUILD)/pnr/%/layout.status: FORCE
+	@mkdir -p $(@D)
+	@rm -f $(@D)/logs/asap7/$*/base/6_corners.log
+	@echo "lay out $*, log in $(@D)/flow.log"
+	@start=$$(date +%s); \
+	if $(call pnr_flow,$*) > $(@D)/flow.log 2>&1 && \
+	  $(call pnr_flow,$*) RUN_SCRIPT=$(CURDIR)/syn/pnr_corners.tcl RUN_LOG_NAME_STEM=6_corners run \
+	    >> $(@D)/flow.log 2>&1; then result=done; else result=FAILED; fi; \
+	echo "layout of $* $$result in $$(( $$(date +%s) - start )) s" | tee $@
+
+# Gate-level checks ---------------------------------------------------------
+
+GATE_NETLIST := $(BUILD)/synth/results/asap7/kac_top/base/1_2_yosys.v
+GATE_TEST := example13
+ASAP7_VERILOG := $(FLOW_HOME)/platforms/asap7/verilog/stdcell
+
+# Icarus runs the platform's cell models as they are, its clock gate included
+GATE_MODELS := $(sort $(wildcard $(ASAP7_VERILOG)/*RVT*.v)) $(ASAP7_VERILOG)/empty.v \
+  $(filter-out syn/models/ICG%,$(MODELS))
+
+# Verilator updates the platform's sequential primitives at once, which lets a
+# flop capture a value launched at the same edge. Its build keeps the
+# platform's combinational cells and replaces the sequential ones with the
+# flow's dff.v, the flop models of dv/gate and the project's clock gate.
+GATE_MODELS_VL := $(foreach file,$(GATE_MODELS),$(if $(findstring _SEQ_,$(file)),,$(file))) \
+  $(ASAP7_VERILOG)/dff.v \
+  dv/gate/kac_gate_cells.v syn/models/ICGx1_ASAP7_75t_R.v
+
+gate: gate-test gate-reset
+
+gate-test: $(BUILD)/gate/$(GATE_TEST)/result
+	@grep -q "^PASS $(GATE_TEST)$$" $<
+
+gate-reset: $(BUILD)/gate/reset/result
+	@grep -q "^PASS gate_reset$$" $<
+
+$(GATE_NETLIST):
+	@echo "FAIL no netlist at $@, run make BUILD=$(BUILD) synth first"
+	@exit 1
+
+# Build the testbench on the netlist, with kac_pkg in place of the RTL
+$(BUILD)/gate/kac_tb.f: FORCE
+	@mkdir -p $(@D)
+	@{ echo "+incdir+rtl"; echo "rtl/kac_pkg.sv"; grep -v "^-f $(RTL_F)$$" dv/tb/kac_tb.f; } > $@
+
+$(BUILD)/gate/obj/Vkac_tb: $(GATE_NETLIST) $(BUILD)/gate/kac_tb.f FORCE
+	$(call vl_build,$(@D),kac_tb,$(BUILD)/gate/kac_tb.f,-DKAC_GATE -Wno-SPECIFYIGN $(GATE_NETLIST) $(GATE_MODELS_VL))
+
+$(BUILD)/gate/$(GATE_TEST)/result: $(BUILD)/gate/obj/Vkac_tb $(BUILD)/cases/.done FORCE
+	$(call vl_run,$(GATE_TEST),$(@D),$<,+test=$(GATE_TEST) \
+	  +case=$(BUILD)/cases/$(CASE_$(GATE_TEST)) $(ARGS_$(GATE_TEST)))
+
+# Start from unknown state in Icarus, where flops and macro outputs begin at X
+$(BUILD)/gate/reset/result: $(GATE_NETLIST) FORCE
+	@mkdir -p $(@D)
+	@rm -f $@
+	@echo "build gate_reset"
+	@if ! iverilog -g2012 -gno-specify -I rtl -s kac_gate_reset_tb -o $(@D)/reset.vvp rtl/kac_pkg.sv \
+	    dv/gate/kac_gate_reset_tb.sv $(GATE_NETLIST) $(GATE_MODELS) > $(@D)/build.log 2>&1; then \
+	  echo "FAIL gate_reset: build failed, see $(@D)/build.log" > $@; \
+	else \
+	  echo "run gate_reset"; \
+	  rc=0; timeout $(TEST_TIMEOUT) vvp -n $(@D)/reset.vvp > $(@D)/run.log 2>&1 || rc=$$?; \
+	  last=$$(grep -v '^\S*: \$$finish' $(@D)/run.log | tail -n 1); \
+	  if [ $$rc -eq 0 ] && [ "$$last" = "PASS gate_reset" ]; then echo "PASS gate_reset"; \
+	  elif grep -q "^FAIL gate_reset" $(@D)/run.log; then grep -m 1 "^FAIL gate_reset" $(@D)/run.log; \
+	  else echo "FAIL gate_reset: exit code $$rc, $${last:0:200}"; fi > $@; \
+	fi
+	@cat $@
 
 # Formal --------------------------------------------------------------------
 

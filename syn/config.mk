@@ -4,16 +4,22 @@ KAC_ROOT ?= $(abspath $(dir $(lastword $(MAKEFILE_LIST)))/..)
 KAC_MACRO_DIR = $(PLATFORM_DIR)
 KAC_MACROS = fakeram7_2048x39 fakeram7_64x256 fakeram7_256x256 fakeram7_256x32 fakeram_32x46 fakeregfile_32x46
 
+# The whole block for make synth, or one unit for make pnr
+KAC_UNIT ?= kac_top
+KAC_NODE_WORDS ?= 2096
+
 export PLATFORM = asap7
-export DESIGN_NAME = kac_top
-export DESIGN_NICKNAME ?= kac_top
+export DESIGN_NAME = $(KAC_UNIT)
+export DESIGN_NICKNAME ?= $(KAC_UNIT)
 
 # Sources, with the RAM wrapper mapped onto macros
 export VERILOG_FILES = $(addprefix $(KAC_ROOT)/,$(filter %.sv,$(shell cat $(KAC_ROOT)/rtl/kac.f))) \
   $(KAC_ROOT)/rtl/kac_ram_macro.sv
 export VERILOG_INCLUDE_DIRS = $(KAC_ROOT)/rtl
 export VERILOG_DEFINES = -D KAC_MACROS
-export VERILOG_TOP_PARAMS ?= NodeWords 2096
+ifneq ($(filter $(KAC_UNIT),kac_top kac_reg kac_walk),)
+export VERILOG_TOP_PARAMS = NodeWords $(KAC_NODE_WORDS)
+endif
 export SDC_FILE = $(KAC_ROOT)/syn/constraint.sdc
 
 # Synthesis
@@ -35,3 +41,14 @@ export CORE_UTILIZATION ?= 40
 export PLACE_DENSITY ?= 0.55
 export MACRO_PLACE_HALO = 2 2
 export GDS_ALLOW_EMPTY = fake.*
+
+# Unit floorplans. The root table's 2048-word macros are 167 um tall, and the
+# key store's three register files need room around the few cells of kac_keyq.
+ifeq ($(KAC_UNIT),kac_root)
+export CORE_ASPECT_RATIO = 2
+endif
+ifeq ($(KAC_UNIT),kac_keyq)
+export CORE_UTILIZATION = 20
+endif
+export PRE_CTS_TCL = $(KAC_ROOT)/syn/repair.tcl
+export PRE_GLOBAL_ROUTE_TCL = $(KAC_ROOT)/syn/repair.tcl
