@@ -726,3 +726,12 @@ The walk engine proof replaces the compare unit, the root unit, the host and the
 The induction needs invariants that tie the harness, the context states, the read counts, the scheduler ages and the pool lists to each other. They are kept at the end of the harness in ``dv/formal/kac_walk.sby`` and are proved with the rest.
 
 Every property listed above is also a concurrent assertion that runs in every simulation. So are the induction invariants of the walk proof, over all 16 contexts and 64 pool entries. Where the proof follows one trie of its choosing through the pool, simulation locates every queued trie in every cycle. Three invariants only restate the reduced sizes of the harness and have no simulation form (contexts past the third are never allocated, bounds are at most 3, and lane requests name one of the first three contexts). The induction invariants of the reorder buffer proof also run in simulation, at 32 slots and with the register files in place, against a record of every slot write kept beside them. They tie the sequence number of each taken slot to the head, and both cache entries and the read in flight to the stored slots. Simulation watches the next lookup allocated after the previous watched one has left, and states two of the watch invariants for every taken slot as well (its distance from the head and its complete flag). Neither proof covers liveness, so that every lookup completes is shown by the cover traces and the simulation watchdog, not proved. The full sizes (32 result slots, 64 pool entries and 16 contexts) and the register-file macros are not proved.
+
+Gate-level checks
+-----------------
+
+Two checks run on the netlist that ``make synth`` writes for the whole block at full size, and neither is part of ``make ci``. Run ``make synth`` first.
+
+``make gate-test`` builds the top-level testbench with Verilator on the netlist, with the platform's combinational cell models, the project's macro models and non-blocking models of the flops and the clock gate (``dv/gate/kac_gate_cells.v``), and runs ``example13``. The platform's own sequential models cannot be used there, because Verilator updates them at once and a flop on a gated clock then captures the value launched at the same edge. The netlist keeps none of the internal nets that the filter monitor reads, so the ``KAC_GATE`` define holds the monitor in reset and only its checks are lost. Every other check of the test runs as in RTL simulation.
+
+``make gate-reset`` runs ``dv/gate/kac_gate_reset_tb.sv`` in Icarus with the platform's cell models unchanged and the macro models, so that every flop and every macro output starts at X. During 16 reset cycles every ready and valid output must be low. For 64 idle cycles after reset is released every ready and valid output must be known, a read of ``ID`` must return 0x4B414331, and one key must return a miss with the default action.
