@@ -115,7 +115,7 @@ Verilator counts coverage per statement block, so its line figures are coarser t
 
 Slack is worst / total in ps. Cells exclude fillers and tap cells. The cell counts are well above those of `make synth` because timing repair adds hold buffers at the unit inputs (kac_keyq goes from 1,345 to 7,525 cells).
 
-kac_walk did not route. Two layouts were tried. The one at 40% core utilization was still in the congestion iterations of global routing after 85 minutes and was stopped. The one at 30% (`CORE_UTILIZATION=30 make pnr`) ended global routing with 5,756 overflowing edges, with setup met after clock-tree synthesis (+6.5 ps worst). The congestion lies in a 20 um strip along the left edge of the core, where the pin placer put 1,058 of the unit's 2,600 ports and the macro placer put a node RAM and two register files, so the port wires must pass the macros through their 2 um halo. The layouts were run on the RTL at the start of this release. `make synth` on the final RTL gives the same cell count for every unit, because the later changes are assertions, cover points and simulation models.
+kac_walk did not route. Two layouts were tried. The one at 40% core utilization was still in the congestion iterations of global routing after 85 minutes and was stopped. The one at 30% (`CORE_UTILIZATION=30 PLACE_DENSITY=0.45 make pnr`) ended global routing with 5,756 overflowing edges, with setup met after clock-tree synthesis (+6.5 ps worst). The congestion lies in a 20 um strip along the left edge of the core, where the pin placer put 1,058 of the unit's 2,600 ports and the macro placer put a node RAM and two register files, so the port wires must pass the macros through their 2 um halo. The layouts were run on the RTL at the start of this release. `make synth` on the final RTL gives the same cell count for every unit, because the later changes are assertions, cover points and simulation models.
 
 ## Known issues
 
