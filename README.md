@@ -113,7 +113,7 @@ Verilator counts coverage per statement block, so its line figures are coarser t
 | kac_match | 9,471 | 1,172.6 | 0 | 1491.1 / 0 | 11.7 / 0 | 2037.0 / 0 | 14.1 / 0 | 0 | 0 |
 | kac_rob | 1,727 | 402.6 | 2 | 1565.9 / 0 | 11.1 / 0 | 1735.5 / 0 | 0.01 / 0 | 0 | 0 |
 
-Slack is worst / total in ps. Cells exclude fillers and tap cells. The cell counts are well above those of `make synth` because timing repair adds hold buffers at the unit inputs (kac_keyq goes from 1,345 to 7,525 cells).
+Slack is worst / total in ps. Cells exclude fillers and tap cells. The units were laid out with the flow command, corner step and report script that `make pnr` runs, started by hand one unit at a time so that they could share the machine with other work, and `make pnr` itself has not yet been run from start to end. The cell counts are well above those of `make synth` because timing repair adds hold buffers at the unit inputs (kac_keyq goes from 1,345 to 7,525 cells).
 
 kac_walk did not route. Two layouts were tried. The one at 40% core utilization was still in the congestion iterations of global routing after 85 minutes and was stopped. The one at 30% (`CORE_UTILIZATION=30 PLACE_DENSITY=0.45 make pnr`) ended global routing with 5,756 overflowing edges, with setup met after clock-tree synthesis (+6.5 ps worst). The congestion lies in a 20 um strip along the left edge of the core, where the pin placer put 1,058 of the unit's 2,600 ports and the macro placer put a node RAM and two register files, so the port wires must pass the macros through their 2 um halo. The layouts were run on the RTL at the start of this release. `make synth` on the final RTL gives the same cell count for every unit, because the later changes are assertions, cover points and simulation models.
 
