@@ -125,6 +125,7 @@ Each line is a missed target, a check not yet run, or a weakness that is known. 
 - IPv6 latency with 128 lengths enabled and the only positive at a short length is 59 cycles against 48 (`make test`, `latency_ipv6_128`). Four CRC units need one cycle for every four lengths ahead of that probe, as the design review found. On the generated IPv6 set the worst qualifying key takes 41 cycles.
 - The SRAM bits per rule meet the target by array size, but the ASAP7 fakeram macros come in fixed shapes, so the macros that `make synth` places hold 283.9 bits per rule.
 - kac_walk does not complete `make pnr`. Of two layouts, at 40% and 30% core utilization, neither got through global routing, and the better one ended it with 5,756 congested edges, with setup met after clock-tree synthesis. The congestion is where 1,058 of its 2,600 ports meet a node RAM and the trie-queue register files at the left edge of the core. A pin placement spread over the four sides, or a wider macro halo, has not been tried. Hold and the fast corner are not known for this unit.
+- `make pnr` has not been run from start to end as one target. Its flow command, corner step and report were run by hand unit by unit for the layout table.
 - The layout is run unit by unit at reduced node memory, not on the whole block. The paths between units are timed only against the port delays of the SDC, and the hold buffers at unit inputs are sized for a port with no clock tree ahead of it.
 - The proofs run at reduced sizes. At 32 result slots the kac_rob induction did not finish in 25 minutes, and kac_walk at 8 pool entries and 4 contexts did not finish in 25 minutes. Neither proof covers liveness, which is shown by the cover traces and by simulation.
 - Some formal cover statements of kac_rob (the watched lookup leaving after each refill collision) have no twin in simulation. The unit testbench `tb_kac_rob` forces the same timings and counts them.
