@@ -39,7 +39,7 @@ export BC_LIB_FILES = $(BC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
 # Layout
 export CORE_UTILIZATION ?= 40
 export PLACE_DENSITY ?= 0.55
-export MACRO_PLACE_HALO = 2 2
+export MACRO_PLACE_HALO ?= 2 2
 export GDS_ALLOW_EMPTY = fake.*
 
 # Unit floorplans. The root table's 2048-word macros are 167 um tall, and the
