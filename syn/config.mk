@@ -50,5 +50,15 @@ endif
 ifeq ($(KAC_UNIT),kac_keyq)
 export CORE_UTILIZATION = 20
 endif
+
+# Spread the 2,600 ports of kac_walk over all four sides and leave routing
+# channels around its macros. With the defaults most ports land on the edge
+# beside a node RAM and global routing does not converge.
+ifeq ($(KAC_UNIT),kac_walk)
+export CORE_UTILIZATION = 30
+export PLACE_DENSITY = 0.45
+export MACRO_PLACE_HALO = 10 10
+export PLACE_PINS_ARGS = -min_distance 4 -min_distance_in_tracks
+endif
 export PRE_CTS_TCL = $(KAC_ROOT)/syn/repair.tcl
 export PRE_GLOBAL_ROUTE_TCL = $(KAC_ROOT)/syn/repair.tcl
