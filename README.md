@@ -85,7 +85,7 @@ Each figure below was measured by the make target named beside it, on the full-s
 | Idle latency, IPv6 with 128 lengths enabled and the only positive at length 3 | at most 48 cycles | **59** | `make test` (`latency_ipv6_128`) |
 | Standard cells outside macros, full size | fewer than 50,000 | 48,678 | `make synth` |
 | Setup slack at the slow corner (WC), 320 MHz, synthesized netlist with ideal clocks | not negative | +212 ps worst | `make synth` |
-| Layout of each unit at 320 MHz, node memory reduced to 512 words: routing, DRC, setup and hold at WC and BC | every net routed, no DRC violation, no negative slack | **7 of 8 units clean**, kac_walk through global routing, detailed routing not finished | `make pnr` |
+| Layout of each unit at 320 MHz, node memory reduced to 512 words: routing, DRC, setup and hold at WC and BC | every net routed, no DRC violation, no negative slack | 8 of 8 units clean | `make pnr` |
 | Gate-level run of `example13` on the synthesized netlist, and control outputs known after reset from unknown state | pass | both pass on the full-size netlist | `make gate-test`, `make gate-reset` |
 | SRAM bits per IPv4 rule at 4,096 rules (filter, root table and nodes, words times width) | at most 260 | 259.25 | array sizes of `rtl/kac_pkg.sv` |
 | Tests | all pass, and every figure meets its target | 42 passed, 6 failed, the 6 being the missed targets listed as known issues (4 unit testbenches, 44 top-level tests) | `make test` |
@@ -109,13 +109,13 @@ Verilator counts coverage per statement block, so its line figures are coarser t
 | kac_hash | 10,965 | 1,374.3 | 0 | 451.1 / 0 | 11.3 / 0 | 1598.4 / 0 | 14.2 / 0 | 0 | 0 |
 | kac_bloom | 7,437 | 1,473.9 | 8 | 1375.6 / 0 | 20.7 / 0 | 1650.0 / 0 | 17.9 / 0 | 0 | 0 |
 | kac_root | 5,443 | 7,483.8 | 2 | 1731.8 / 0 | 120.3 / 0 | 2116.8 / 0 | 47.2 / 0 | 0 | 0 |
-| kac_walk | | | 6 | | | | | | not routed |
+| kac_walk | 27,697 | 9,158.1 | 6 | 9.4 / 0 | 21.9 / 0 | 1024.9 / 0 | 7.7 / 0 | 0 | 0 |
 | kac_match | 9,471 | 1,172.6 | 0 | 1491.1 / 0 | 11.7 / 0 | 2037.0 / 0 | 14.1 / 0 | 0 | 0 |
 | kac_rob | 1,727 | 402.6 | 2 | 1565.9 / 0 | 11.1 / 0 | 1735.5 / 0 | 0.01 / 0 | 0 | 0 |
 
 Slack is worst / total in ps. Cells exclude fillers and tap cells. The units were laid out with the flow command, corner step and report script that `make pnr` runs, started by hand one unit at a time so that they could share the machine with other work, and `make pnr` itself has not yet been run from start to end. The cell counts are well above those of `make synth` because timing repair adds hold buffers at the unit inputs (kac_keyq goes from 1,345 to 7,525 cells).
 
-kac_walk did not route. The layout at 40% core utilization was still in the congestion iterations of global routing after 85 minutes and was stopped. At 30% (`CORE_UTILIZATION=30 PLACE_DENSITY=0.45 make pnr`) global routing ended with 5,756 overflowing edges, with setup met after clock-tree synthesis (+6.5 ps worst). That congestion lay in a 20 um strip along the left edge of the core, where the pin placer put 1,058 of the unit's 2,600 ports and the macro placer put a node RAM and two register files, so the port wires had to pass the macros through their 2 um halo. A third layout at 30% with the pins at least four tracks apart (`PLACE_PINS_ARGS="-min_distance 4 -min_distance_in_tracks"`) spread the ports over the four sides and brought the overflow down to 268 edges, still in that strip. A fourth layout added a 10 um macro halo, which is now the setting of `syn/config.mk` for kac_walk. It passed global routing with no overflow, with setup met after clock-tree synthesis, but its detailed routing had not finished when these figures were written, so its DRC, hold and corner figures are not known. The layouts were run on the RTL at the start of this release. `make synth` on the final RTL gives the same cell count for every unit, because the later changes are assertions, cover points and simulation models.
+kac_walk took four layouts. At 40% core utilization global routing was still iterating after 85 minutes and was stopped. At 30% it ended with 5,756 overflowing edges, in a 20 um strip along the left edge of the core where the pin placer had put 1,058 of the unit's 2,600 ports beside a node RAM and two register files. With the pins at least four tracks apart the ports spread over the four sides and the overflow fell to 268 edges. The fourth layout added a 10 um macro halo and routed clean. Those settings are the kac_walk floorplan in `syn/config.mk`. The layouts were run on the RTL at the start of this release. `make synth` on the final RTL gives the same cell count for every unit, because the later changes are assertions, cover points and simulation models.
 
 ## Known issues
 
@@ -124,7 +124,7 @@ Each line is a missed target, a check not yet run, or a weakness that is known. 
 - IPv4 throughput misses 8.6 cycles per lookup from 25 enabled source lengths on: 8.62 at 25, 8.63 at 26, 8.98 at 27, 9.19 at 28 and 10.64 at 32 (`make test`, `acl4k_len25` to `acl4k_len28`, `acl4k_len32`). The largest count that meets it is 24 lengths, at 7.86 (`acl4k_len24`). The filter window retires about 3.0 probes per cycle on these sets and every lookup probes every enabled length. The window was restructured twice for this figure.
 - IPv6 latency with 128 lengths enabled and the only positive at a short length is 59 cycles against 48 (`make test`, `latency_ipv6_128`). Four CRC units need one cycle for every four lengths ahead of that probe, as the design review found. On the generated IPv6 set the worst qualifying key takes 41 cycles.
 - The SRAM bits per rule meet the target by array size, but the ASAP7 fakeram macros come in fixed shapes, so the macros that `make synth` places hold 283.9 bits per rule.
-- kac_walk does not complete `make pnr`. Of four layouts, the first three did not get through global routing, the best of them ending it with 268 congested edges next to a node RAM and the trie-queue register files at the left edge of the core. The fourth, with the pins spread over the four sides and a 10 um macro halo (the setting now in `syn/config.mk`), passed global routing, but its detailed routing had not finished, so whether kac_walk routes clean, and its hold and fast-corner slack, are not known. Hold and the fast corner are not known for this unit.
+- kac_walk meets setup at the slow corner by 9.4 ps after layout, the smallest margin of the eight units.
 - `make pnr` has not been run from start to end as one target. Its flow command, corner step and report were run by hand unit by unit for the layout table.
 - The layout is run unit by unit at reduced node memory, not on the whole block. The paths between units are timed only against the port delays of the SDC, and the hold buffers at unit inputs are sized for a port with no clock tree ahead of it.
 - The proofs run at reduced sizes. At 32 result slots the kac_rob induction did not finish in 25 minutes, and kac_walk at 8 pool entries and 4 contexts did not finish in 25 minutes. Neither proof covers liveness, which is shown by the cover traces and by simulation.
