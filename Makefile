@@ -3,7 +3,7 @@
 SHELL := /bin/bash
 .SHELLFLAGS := -o pipefail -c
 .DEFAULT_GOAL := ci
-.PHONY: ci lint test elab synth pnr gate gate-test gate-reset formal coverage mutants cases clean FORCE
+.PHONY: ci lint test elab synth pnr gate gate-test gate-reset formal coverage mutants cases lpm-cases clean FORCE
 
 BUILD := build
 SEED ?= 1
@@ -11,8 +11,9 @@ TEST_TIMEOUT ?= 1800
 VL_BUILD_JOBS ?= 4
 FLOW_HOME ?= /opt/orfs/flow
 
-# Design sources
+# Design sources of the classifier and the LPM engine
 RTL_F := rtl/kac.f
+LPM_F := rtl/kac_lpm.f
 MACRO_SV := rtl/kac_ram_macro.sv
 MODELS := $(sort $(wildcard syn/models/*.v))
 WAIVERS := syn/lint_waivers.vlt
@@ -37,8 +38,15 @@ TOP_TESTS :=
 -include dv/tb/tests.mk
 TOP_BIN := $(BUILD)/top/obj/Vkac_tb
 
+# LPM engine tests. dv/tb/lpm_tests.mk sets LPM_TESTS and, for a test T,
+# LPM_CASE_T (a directory under build/lpm_cases) and LPM_ARGS_T.
+LPM_TESTS :=
+-include dv/tb/lpm_tests.mk
+LPM_BIN := $(BUILD)/lpm/obj/Vkac_lpm_tb
+
 UNIT_RESULTS := $(UNITS:%=$(BUILD)/unit/%/result)
 TOP_RESULTS := $(TOP_TESTS:%=$(BUILD)/top/%/result)
+LPM_RESULTS := $(LPM_TESTS:%=$(BUILD)/lpm/%/result)
 
 # Build a testbench into $(1), top module $(2), file list $(3), extra options $(4)
 define vl_build
@@ -99,7 +107,8 @@ ci:
 
 # Lint --------------------------------------------------------------------
 
-LINT_RUNS := sim macro $(UNITS:%=tb_%) $(if $(wildcard dv/tb/kac_tb.f),kac_tb)
+LINT_RUNS := sim macro lpm_sim lpm_macro $(UNITS:%=tb_%) $(if $(wildcard dv/tb/kac_tb.f),kac_tb) \
+  $(if $(wildcard dv/tb/kac_lpm_tb.f),kac_lpm_tb)
 
 lint: $(LINT_RUNS:%=$(BUILD)/lint/%.status)
 	@awk -F: '/\/\/ slang -Wno-/ { next } \
@@ -125,6 +134,22 @@ $(BUILD)/lint/macro.status: FORCE
 	    $(MACRO_SV) $(MODELS); exit $$((v | $$?)) ) \
 	  > $(@D)/macro.log 2>&1 && echo "ok macro" > $@ || echo "FAIL macro, see $(@D)/macro.log" > $@
 
+$(BUILD)/lint/lpm_sim.status: FORCE
+	@mkdir -p $(@D)
+	@echo "lint LPM simulation build"
+	@( verilator -Wall --lint-only --top-module kac_lpm_top -f $(LPM_F) $(WAIVERS); v=$$?; \
+	  slang -q -Wextra -Werror $(SLANG_WAIVERS) --top kac_lpm_top -f $(LPM_F); exit $$((v | $$?)) ) \
+	  > $(@D)/lpm_sim.log 2>&1 && echo "ok lpm_sim" > $@ || echo "FAIL lpm_sim, see $(@D)/lpm_sim.log" > $@
+
+$(BUILD)/lint/lpm_macro.status: FORCE
+	@mkdir -p $(@D)
+	@echo "lint LPM macro build"
+	@( verilator -Wall --lint-only -DKAC_MACROS --top-module kac_lpm_top -f $(LPM_F) $(MACRO_SV) \
+	    $(MODELS) $(WAIVERS); v=$$?; \
+	  slang -q -Wextra -Werror $(SLANG_WAIVERS) -DKAC_MACROS --top kac_lpm_top -f $(LPM_F) \
+	    $(MACRO_SV) $(MODELS); exit $$((v | $$?)) ) \
+	  > $(@D)/lpm_macro.log 2>&1 && echo "ok lpm_macro" > $@ || echo "FAIL lpm_macro, see $(@D)/lpm_macro.log" > $@
+
 # Testbenches are linted without the style warnings of -Wall
 $(BUILD)/lint/tb_%.status: FORCE
 	@mkdir -p $(@D)
@@ -138,9 +163,16 @@ $(BUILD)/lint/kac_tb.status: FORCE
 	@verilator --lint-only --timing --timescale 1ns/1ps --top-module kac_tb -f dv/tb/kac_tb.f $(WAIVERS) \
 	  > $(@D)/kac_tb.log 2>&1 && echo "ok kac_tb" > $@ || echo "FAIL kac_tb, see $(@D)/kac_tb.log" > $@
 
+$(BUILD)/lint/kac_lpm_tb.status: FORCE
+	@mkdir -p $(@D)
+	@echo "lint kac_lpm_tb"
+	@verilator --lint-only --timing --timescale 1ns/1ps --top-module kac_lpm_tb -f dv/tb/kac_lpm_tb.f \
+	  $(WAIVERS) > $(@D)/kac_lpm_tb.log 2>&1 && echo "ok kac_lpm_tb" > $@ \
+	  || echo "FAIL kac_lpm_tb, see $(@D)/kac_lpm_tb.log" > $@
+
 # Tests -------------------------------------------------------------------
 
-test: $(UNIT_RESULTS) $(TOP_RESULTS)
+test: $(UNIT_RESULTS) $(TOP_RESULTS) $(LPM_RESULTS)
 	$(call summarize,$^)
 
 $(BUILD)/unit/%/obj/Vtb: FORCE
@@ -165,21 +197,50 @@ $(BUILD)/top/%/result: $(TOP_BIN) $(BUILD)/cases/.done FORCE
 	$(call vl_run,$*,$(BUILD)/top/$*,$(TOP_BIN),+test=$* \
 	  $(if $(CASE_$*),+case=$(BUILD)/cases/$(CASE_$*)) $(ARGS_$*))
 
+$(LPM_BIN): FORCE
+	$(call vl_build,$(@D),kac_lpm_tb,dv/tb/kac_lpm_tb.f)
+
+lpm-cases: $(BUILD)/lpm_cases/.done
+
+$(BUILD)/lpm_cases/.done: $(wildcard dv/scripts/kac_lpm_*.py)
+	@echo "generate LPM cases"
+	@mkdir -p $(@D)
+	@rm -f $@
+	@python3 dv/scripts/kac_lpm_cases.py --out $(BUILD)/lpm_cases > $(BUILD)/lpm_cases.log 2>&1 \
+	  && touch $@ || echo "LPM case generation failed, see $(BUILD)/lpm_cases.log"
+
+# Tests listed in LPM_TESTS_512 run on a testbench whose node memory has 512 words
+$(BUILD)/lpm512/obj/Vkac_lpm_tb: FORCE
+	$(call vl_build,$(@D),kac_lpm_tb,dv/tb/kac_lpm_tb.f,-GNodeWords=512)
+
+lpm_bin = $(if $(filter $(1),$(LPM_TESTS_512)),$(BUILD)/lpm512/obj/Vkac_lpm_tb,$(LPM_BIN))
+
+.SECONDEXPANSION:
+$(BUILD)/lpm/%/result: $$(call lpm_bin,$$*) $(BUILD)/lpm_cases/.done FORCE
+	$(call vl_run,$*,$(BUILD)/lpm/$*,$(call lpm_bin,$*),+test=$* \
+	  $(if $(LPM_CASE_$*),+case=$(BUILD)/lpm_cases/$(LPM_CASE_$*)) $(LPM_ARGS_$*))
+
 # Elaboration check ---------------------------------------------------------
 
-elab: $(BUILD)/elab/sim.status $(BUILD)/elab/macro.status
+ELAB_RUNS := sim macro lpm_sim lpm_macro
+
+elab: $(ELAB_RUNS:%=$(BUILD)/elab/%.status)
 	@cat $^
 	@! grep -qv "^ok" $^
+
+# Top module and file list of an elaboration or synthesis run
+elab_top = $(if $(filter lpm_%,$(1)),kac_lpm_top,kac_top)
+elab_f = $(if $(filter lpm_%,$(1)),$(LPM_F),$(RTL_F))
 
 $(BUILD)/elab/%.status: FORCE
 	@mkdir -p $(@D)
 	@echo "elaborate $* build"
 	@rm -f $(@D)/$*.latches $(@D)/$*.check $(@D)/$*.il
 	@yosys -q -l $(@D)/$*.log -p " \
-	  $(if $(filter macro,$*),read_verilog -lib $(MODELS);) \
-	  read_slang -D SYNTHESIS $(if $(filter macro,$*),-D KAC_MACROS) --keep-hierarchy --top kac_top \
-	    -f $(RTL_F) $(if $(filter macro,$*),$(MACRO_SV)); \
-	  hierarchy -check -top kac_top; proc; \
+	  $(if $(filter %macro,$*),read_verilog -lib $(MODELS);) \
+	  read_slang -D SYNTHESIS $(if $(filter %macro,$*),-D KAC_MACROS) --keep-hierarchy \
+	    --top $(call elab_top,$*) -f $(call elab_f,$*) $(if $(filter %macro,$*),$(MACRO_SV)); \
+	  hierarchy -check -top $(call elab_top,$*); proc; \
 	  tee -q -o $(@D)/$*.latches select -list t:\$$dlatch t:\$$adlatch t:\$$dlatchsr t:\$$sr; \
 	  flatten; opt_clean; tee -q -o $(@D)/$*.check check; write_rtlil $(@D)/$*.il" \
 	  > /dev/null 2>&1 || true
@@ -195,17 +256,25 @@ $(BUILD)/elab/%.status: FORCE
 
 # Synthesis -----------------------------------------------------------------
 
-synth:
-	@mkdir -p $(BUILD)/synth
-	@echo "synthesize kac_top with the OpenROAD flow"
-	TMPDIR=/tmp KAC_ROOT=$(CURDIR) $(MAKE) --no-print-directory -C $(FLOW_HOME) \
-	  DESIGN_CONFIG=$(CURDIR)/syn/config.mk WORK_HOME=$(CURDIR)/$(BUILD)/synth synth \
-	  > $(BUILD)/synth/flow.log 2>&1 || { tail -n 30 $(BUILD)/synth/flow.log; exit 1; }
-	@echo "time the netlist at the slow corner"
-	@KAC_ROOT=$(CURDIR) WORK_HOME=$(CURDIR)/$(BUILD)/synth FLOW_HOME=$(FLOW_HOME) \
+# Synthesize top $(1) into $(2) with the OpenROAD flow, time the netlist at
+# the slow corner and write the summary
+define synth_top
+	@mkdir -p $(2)
+	@echo "synthesize $(1) with the OpenROAD flow"
+	TMPDIR=/tmp KAC_ROOT=$(CURDIR) KAC_UNIT=$(1) $(MAKE) --no-print-directory -C $(FLOW_HOME) \
+	  DESIGN_CONFIG=$(CURDIR)/syn/config.mk WORK_HOME=$(CURDIR)/$(2) synth \
+	  > $(2)/flow.log 2>&1 || { tail -n 30 $(2)/flow.log; exit 1; }
+	@echo "time $(1) at the slow corner"
+	@KAC_ROOT=$(CURDIR) KAC_TOP=$(1) WORK_HOME=$(CURDIR)/$(2) FLOW_HOME=$(FLOW_HOME) \
 	  KAC_MACROS="$$(sed -n 's/^KAC_MACROS = //p' syn/config.mk)" \
-	  sta -no_init -exit syn/sta.tcl > $(BUILD)/synth/sta.log 2>&1 || { tail -n 30 $(BUILD)/synth/sta.log; exit 1; }
-	@syn/summary.sh $(BUILD)/synth | tee $(BUILD)/synth/summary.txt
+	  sta -no_init -exit syn/sta.tcl > $(2)/sta.log 2>&1 || { tail -n 30 $(2)/sta.log; exit 1; }
+	@syn/summary.sh $(2) $(1) | tee $(2)/summary.txt
+endef
+
+# The gate-level targets take the classifier's netlist from $(BUILD)/synth
+synth:
+	$(call synth_top,kac_top,$(BUILD)/synth)
+	$(call synth_top,kac_lpm_top,$(BUILD)/synth_lpm)
 
 # Layout --------------------------------------------------------------------
 
@@ -362,12 +431,15 @@ $(BUILD)/cov/top/%/result: $(BUILD)/cov/top/obj/Vkac_tb $(BUILD)/cases/.done FOR
 
 # Mutants -------------------------------------------------------------------
 
-mutants: $(BUILD)/cases/.done
+mutants: $(BUILD)/cases/.done $(BUILD)/lpm_cases/.done
 	@dv/mutants/run.sh
 
-# One test by name, for example make run-tb_kac_walk or make run-example13
+# One test by name, for example make run-tb_kac_walk, make run-example13 or make run-lpm_empty
 run-tb_%: $(BUILD)/unit/%/result
 	@grep -q "^PASS tb_$*$$" $<
+
+run-lpm_%: $(BUILD)/lpm/lpm_%/result
+	@grep -q "^PASS lpm_$*$$" $<
 
 run-%: $(BUILD)/top/%/result
 	@grep -q "^PASS $*$$" $<

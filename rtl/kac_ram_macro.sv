@@ -170,6 +170,8 @@ module kac_ram_macro #(
     assign unused_row = ^row_q;
   end
 
-  `KAC_STATIC_ASSERT(ram_tail_fits, TailWords <= TailDepth)
+  // Keep the tail smaller than one more deep row, which would otherwise be the better tiling
+  `KAC_STATIC_ASSERT(ram_tail_fits,
+                     TailRows * TailCols * TailDepth * TailWidth < DeepCols * DeepDepth * DeepWidth)
 
 endmodule

@@ -4,21 +4,28 @@ KAC_ROOT ?= $(abspath $(dir $(lastword $(MAKEFILE_LIST)))/..)
 KAC_MACRO_DIR = $(PLATFORM_DIR)
 KAC_MACROS = fakeram7_2048x39 fakeram7_64x256 fakeram7_256x256 fakeram7_256x32 fakeram_32x46 fakeregfile_32x46
 
-# The whole block for make synth, or one unit for make pnr
+# The whole block for make synth, or one unit for make pnr. The LPM engine
+# and its units have their own file list and node memory size.
 KAC_UNIT ?= kac_top
 KAC_NODE_WORDS ?= 2096
+KAC_LPM_NODE_WORDS ?= 2048
+KAC_LPM_UNITS = kac_lpm_top kac_lpm_reg kac_lpm_ctx kac_lpm_walk kac_lpm_node
+KAC_FILE_LIST = $(if $(filter $(KAC_UNIT),$(KAC_LPM_UNITS)),rtl/kac_lpm.f,rtl/kac.f)
 
 export PLATFORM = asap7
 export DESIGN_NAME = $(KAC_UNIT)
 export DESIGN_NICKNAME ?= $(KAC_UNIT)
 
 # Sources, with the RAM wrapper mapped onto macros
-export VERILOG_FILES = $(addprefix $(KAC_ROOT)/,$(filter %.sv,$(shell cat $(KAC_ROOT)/rtl/kac.f))) \
+export VERILOG_FILES = $(addprefix $(KAC_ROOT)/,$(filter %.sv,$(shell cat $(KAC_ROOT)/$(KAC_FILE_LIST)))) \
   $(KAC_ROOT)/rtl/kac_ram_macro.sv
 export VERILOG_INCLUDE_DIRS = $(KAC_ROOT)/rtl
 export VERILOG_DEFINES = -D KAC_MACROS
 ifneq ($(filter $(KAC_UNIT),kac_top kac_reg kac_walk),)
 export VERILOG_TOP_PARAMS = NodeWords $(KAC_NODE_WORDS)
+endif
+ifneq ($(filter $(KAC_UNIT),kac_lpm_top kac_lpm_reg kac_lpm_walk kac_lpm_node),)
+export VERILOG_TOP_PARAMS = NodeWords $(KAC_LPM_NODE_WORDS)
 endif
 export SDC_FILE = $(KAC_ROOT)/syn/constraint.sdc
 

@@ -8,6 +8,7 @@
 
 // Design
 lint_off -rule SYNCASYNCNET -file "rtl/kac_top.sv" -match "*'rst_ni'*" // disable iff in the assertion macros samples the asynchronous reset, no logic does
+lint_off -rule SYNCASYNCNET -file "rtl/kac_lpm_top.sv" -match "*'rst_ni'*" // disable iff in the assertion macros samples the asynchronous reset, no logic does
 lint_off -rule LATCH -file "syn/models/ICGx1_ASAP7_75t_R.v" // the clock-gate cell model is a latch by design
 lint_off -rule UNUSEDPARAM -file "rtl/kac_pkg.sv" -match "*FilterWordIdxW*" // the package names every field width of the filter word index, used or not
 lint_off -rule UNUSEDSIGNAL -file "rtl/kac_pkg.sv" -match "*'ptr'[12]*" // a pointer is null by its word address alone, whatever its bank bit

@@ -1,7 +1,11 @@
 # Post-synthesis timing at the slow corner
 
 set platform $::env(FLOW_HOME)/platforms/asap7
-set results $::env(WORK_HOME)/results/asap7/kac_top/base
+set top kac_top
+if {[info exists ::env(KAC_TOP)]} {
+  set top $::env(KAC_TOP)
+}
+set results $::env(WORK_HOME)/results/asap7/$top/base
 set macros $::env(KAC_MACROS)
 
 # Read the slow-corner cells and the macros
@@ -13,7 +17,7 @@ foreach macro $macros {
 }
 
 read_verilog $results/1_2_yosys.v
-link_design kac_top
+link_design $top
 read_sdc $::env(KAC_ROOT)/syn/constraint.sdc
 
 # Leave recovery and removal to the placed design, because the reset net is

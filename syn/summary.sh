@@ -3,19 +3,26 @@
 set -euo pipefail
 
 work=${1:-build/synth}
-stat=$work/reports/asap7/kac_top/base/synth_stat.txt
+top=${2:-kac_top}
+stat=$work/reports/asap7/$top/base/synth_stat.txt
 sta=$work/sta.log
-budget=50000
+
+# Use the cell budget of the top, 20,000 for the LPM engine and 50,000 for the classifier
+case $top in
+  kac_lpm_top) budget=20000 ;;
+  *) budget=50000 ;;
+esac
 
 # Count standard cells per unit, leaving the macros out
 echo "Standard cells outside macros, per unit (budget $budget for the block)"
-awk -v budget="$budget" '
+awk -v budget="$budget" -v top="$top" '
+  BEGIN { prefix = top; sub(/top$/, "", prefix) }
   /^=== design hierarchy ===/ { done = 1 }
   done { next }
   /^=== .* ===$/ {
     name = $2
-    if (name == "kac_top") { unit = "kac_top" }
-    else { path = name; sub(/^[^$]*\$/, "", path); split(path, part, "."); unit = "kac_" substr(part[2], 3) }
+    if (name == top) { unit = top }
+    else { path = name; sub(/^[^$]*\$/, "", path); split(path, part, "."); unit = prefix substr(part[2], 3) }
     next
   }
   $NF == "cells" { cells[unit] += $1; next }

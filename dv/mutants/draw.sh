@@ -9,8 +9,10 @@ seed=${MUTANT_SEED:-kerry-acl-mutants}
 work=$(mktemp -d)
 trap 'rm -rf "$work"' EXIT
 
-# List the unit files, leaving out the package, top level and wrappers
-files=$(ls rtl/kac_*.sv | grep -v -e kac_pkg -e kac_top -e kac_ram_sp -e kac_ram_macro -e kac_clkgate)
+# List the unit files, leaving out the packages, top levels and wrappers. MUTANT_FILES narrows the
+# draw to the files whose names match one extended regular expression, for one block's rows.
+files=$(ls rtl/kac_*.sv | grep -v -e _pkg -e _top -e kac_ram_sp -e kac_ram_macro -e kac_clkgate \
+  | grep -E "${MUTANT_FILES:-.}")
 
 # Find candidate lines with their class and one fault from the operator list
 for file in $files; do
@@ -90,6 +92,8 @@ test_for() {
   fi
   case $file in
     rtl/kac_reg*) echo regs ;;
+    rtl/kac_lpm_reg* | rtl/kac_axil_slave*) echo lpm_regs ;;
+    rtl/kac_lpm_*) echo lpm_random ;;
     *) echo ipv4_random_1k ;;
   esac
 }

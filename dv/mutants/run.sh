@@ -30,6 +30,7 @@ run_one() {
   tar -C "$root" --exclude='./build' --exclude='./build_*' --exclude=./.git -cf - . | tar -C "$dir" -xf -
   mkdir -p "$dir/build"
   ln -s "$root/build/cases" "$dir/build/cases"
+  ln -s "$root/build/lpm_cases" "$dir/build/lpm_cases"
 
   # Find the line, which may have moved since the draw
   at=$(awk -v n="$line" 'NR == n { sub(/^[ \t]+/, ""); print }' "$dir/$file")
@@ -49,6 +50,7 @@ run_one() {
   # Run the one test in the copy
   case $test in
     tb_*) target=build/unit/${test#tb_}/result built=build/unit/${test#tb_}/obj/build.ok ;;
+    lpm_*) target=build/lpm/$test/result built=build/lpm/obj/build.ok ;;
     *) target=build/top/$test/result built=build/top/obj/build.ok ;;
   esac
   make -C "$dir" --no-print-directory TEST_TIMEOUT="$limit" VL_BUILD_JOBS=2 "$target" > "$dir/make.log" 2>&1 || true
