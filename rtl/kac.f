@@ -3,6 +3,7 @@ rtl/kac_pkg.sv
 rtl/kac_ram_sp.sv
 rtl/kac_clkgate.sv
 rtl/kac_rf_1r1w.sv
+rtl/kac_axil_slave.sv
 rtl/kac_reg.sv
 rtl/kac_keyq.sv
 rtl/kac_crc32.sv

@@ -145,12 +145,14 @@ module kac_reg
   endfunction
 
   // Write channel
-  logic                                              wr_ready;
   logic                                              wr_fire;
+  logic               [  AxiAddrW-1:0]               wr_byte_addr;
+  logic               [  AxiDataW-1:0]               wr_data;
   kac_reg_addr_t                                     wr_addr;
   logic                                              wr_table;
-  logic                                              bvalid_q;
-  logic               [           1:0]               bresp_q;
+  logic                                              wr_commit;
+  logic                                              wr_done;
+  logic                                              wr_error;
 
   // Commit
   kac_commit_target_e                                commit_target;
@@ -161,14 +163,11 @@ module kac_reg
   logic               [ NodeAddrW-1:0]               commit_index_q;
 
   // Read channel
-  logic                                              rd_ready;
   logic                                              rd_fire;
+  logic               [  AxiAddrW-1:0]               rd_byte_addr;
   kac_reg_addr_t                                     rd_addr;
   logic               [  AxiDataW-1:0]               rd_data;
-  logic                                              rvalid_q;
-  logic               [           1:0]               rresp_q;
-  logic               [  AxiDataW-1:0]               rdata_q;
-  logic                                              rdata_clk;
+  logic                                              rd_error;
 
   // State
   logic                                              gate_reset;
@@ -180,22 +179,50 @@ module kac_reg
   logic               [    CountW-1:0]               overruns_q;
   logic               [    CountW-1:0]               parity_errors_q;
 
-  // Accept a write with address and data together, one at a time
-  assign wr_ready = rst_ni && !bvalid_q && !commit_valid_q;
-  assign wr_fire = s_axi_awvalid_i && s_axi_wvalid_i && wr_ready;
-  assign wr_addr = decode(s_axi_awaddr_i);
+  // Host port handshakes
+  kac_axil_slave #(
+      .AddrW(AxiAddrW),
+      .DataW(AxiDataW)
+  ) u_axil (
+      .clk_i          (clk_i),
+      .rst_ni         (rst_ni),
+      .s_axi_awvalid_i(s_axi_awvalid_i),
+      .s_axi_awready_o(s_axi_awready_o),
+      .s_axi_awaddr_i (s_axi_awaddr_i),
+      .s_axi_awprot_i (s_axi_awprot_i),
+      .s_axi_wvalid_i (s_axi_wvalid_i),
+      .s_axi_wready_o (s_axi_wready_o),
+      .s_axi_wdata_i  (s_axi_wdata_i),
+      .s_axi_wstrb_i  (s_axi_wstrb_i),
+      .s_axi_bvalid_o (s_axi_bvalid_o),
+      .s_axi_bready_i (s_axi_bready_i),
+      .s_axi_bresp_o  (s_axi_bresp_o),
+      .s_axi_arvalid_i(s_axi_arvalid_i),
+      .s_axi_arready_o(s_axi_arready_o),
+      .s_axi_araddr_i (s_axi_araddr_i),
+      .s_axi_arprot_i (s_axi_arprot_i),
+      .s_axi_rvalid_o (s_axi_rvalid_o),
+      .s_axi_rready_i (s_axi_rready_i),
+      .s_axi_rdata_o  (s_axi_rdata_o),
+      .s_axi_rresp_o  (s_axi_rresp_o),
+      .wr_valid_o     (wr_fire),
+      .wr_addr_o      (wr_byte_addr),
+      .wr_data_o      (wr_data),
+      .wr_done_i      (wr_done),
+      .wr_error_i     (wr_error),
+      .rd_valid_o     (rd_fire),
+      .rd_addr_o      (rd_byte_addr),
+      .rd_data_i      (rd_data),
+      .rd_error_i     (rd_error)
+  );
+
+  assign wr_addr = decode(wr_byte_addr);
   assign wr_table = wr_addr.sel inside {SelKeyType, SelBound, SelDefaultAction, SelWildcard,
                                         SelLength};
 
-  // Neither channel is taken alone, so address and data always pair up
-  assign s_axi_awready_o = wr_fire;
-  assign s_axi_wready_o = wr_fire;
-  assign s_axi_bvalid_o = bvalid_q;
-  assign s_axi_bresp_o = bresp_q;
-
   // Check the commit index against its RAM
-  assign commit_target = kac_commit_target_e'(s_axi_wdata_i[CommitTargetLsb+:2]);
-  assign commit_index = s_axi_wdata_i[CommitIndexLsb+:NodeAddrW];
+  assign commit_target = kac_commit_target_e'(wr_data[CommitTargetLsb+:2]);
+  assign commit_index = wr_data[CommitIndexLsb+:NodeAddrW];
 
   always_comb begin
     case (commit_target)
@@ -207,34 +234,24 @@ module kac_reg
   end
 
   // Respond after the register write, or in the cycle after the commit strobe
+  assign wr_commit = wr_fire && wr_addr.sel == SelCommit && commit_in_range;
+  assign wr_done   = (wr_fire && !wr_commit) || commit_valid_q;
+  assign wr_error  = wr_fire && !wr_commit && (wr_addr.sel == SelNone || wr_addr.sel == SelCommit);
+
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      bvalid_q        <= 1'b0;
-      bresp_q         <= AxiRespOkay;
       commit_valid_q  <= 1'b0;
       commit_target_q <= CommitNode0;
       commit_index_q  <= '0;
     end else begin
-      if (s_axi_bvalid_o && s_axi_bready_i) begin
-        bvalid_q <= 1'b0;
-      end
-
       if (commit_valid_q) begin
         commit_valid_q <= 1'b0;
-        bvalid_q       <= 1'b1;
-        bresp_q        <= AxiRespOkay;
       end
 
-      if (wr_fire) begin
-        if (wr_addr.sel == SelCommit && commit_in_range) begin
-          commit_valid_q  <= 1'b1;
-          commit_target_q <= commit_target;
-          commit_index_q  <= commit_index;
-        end else begin
-          bvalid_q <= 1'b1;
-          bresp_q  <= (wr_addr.sel == SelNone || wr_addr.sel == SelCommit)
-                      ? AxiRespSlverr : AxiRespOkay;
-        end
+      if (wr_commit) begin
+        commit_valid_q  <= 1'b1;
+        commit_target_q <= commit_target;
+        commit_index_q  <= commit_index;
       end
     end
   end
@@ -285,7 +302,7 @@ module kac_reg
       if (!rst_ni) begin
         stage_inverted_q <= '1;
       end else begin
-        stage_inverted_q <= ~s_axi_wdata_i;
+        stage_inverted_q <= ~wr_data;
       end
     end
 
@@ -330,7 +347,7 @@ module kac_reg
       if (!rst_ni) begin
         key_type_inverted_q <= ~KeyIpv4;
       end else if (table_en && wr_addr.sel == SelKeyType) begin
-        key_type_inverted_q <= ~s_axi_wdata_i[0];
+        key_type_inverted_q <= ~wr_data[0];
       end
     end
 
@@ -338,7 +355,7 @@ module kac_reg
       if (!rst_ni) begin
         bound_inverted_q <= '1;
       end else begin
-        bound_inverted_q <= ~s_axi_wdata_i[BoundW-1:0];
+        bound_inverted_q <= ~wr_data[BoundW-1:0];
       end
     end
 
@@ -346,7 +363,7 @@ module kac_reg
       if (!rst_ni) begin
         action_inverted_q <= '1;
       end else begin
-        action_inverted_q <= ~s_axi_wdata_i[ActionW-1:0];
+        action_inverted_q <= ~wr_data[ActionW-1:0];
       end
     end
 
@@ -354,7 +371,7 @@ module kac_reg
       if (!rst_ni) begin
         wild_inverted_q <= '1;
       end else begin
-        wild_inverted_q <= kac_wild_t'(~word_to_wild(s_axi_wdata_i));
+        wild_inverted_q <= kac_wild_t'(~word_to_wild(wr_data));
       end
     end
 
@@ -377,7 +394,7 @@ module kac_reg
         if (!rst_ni) begin
           len_inverted_q <= '1;
         end else begin
-          len_inverted_q <= ~s_axi_wdata_i[AxiDataW-1:Low-group*AxiDataW];
+          len_inverted_q <= ~wr_data[AxiDataW-1:Low-group*AxiDataW];
         end
       end
 
@@ -393,7 +410,7 @@ module kac_reg
       if (!rst_ni) begin
         len_top_inverted_q <= 1'b1;
       end else if (table_en && wr_addr.sel == SelLength && wr_addr.length == 3'(LengthGroups)) begin
-        len_top_inverted_q <= ~s_axi_wdata_i[0];
+        len_top_inverted_q <= ~wr_data[0];
       end
     end
 
@@ -421,10 +438,9 @@ module kac_reg
     end
   end
 
-  // Read one register at a time
-  assign rd_ready = rst_ni && !rvalid_q;
-  assign rd_fire  = s_axi_arvalid_i && rd_ready;
-  assign rd_addr  = decode(s_axi_araddr_i);
+  // Decode the read in its acceptance cycle
+  assign rd_addr  = decode(rd_byte_addr);
+  assign rd_error = rd_addr.sel == SelNone;
 
   // Select the table with a one-hot AND-OR, which maps to fewer cells than an indexed mux
   always_comb begin
@@ -462,51 +478,12 @@ module kac_reg
     endcase
   end
 
-  kac_clkgate u_rdata_gate (
-      .clk_i(clk_i),
-      .en_i (rd_fire || gate_reset),
-      .clk_o(rdata_clk)
-  );
-
-  always_ff @(posedge rdata_clk or negedge rst_ni) begin
-    if (!rst_ni) begin
-      rdata_q <= '0;
-      rresp_q <= AxiRespOkay;
-    end else begin
-      rdata_q <= rd_data;
-      rresp_q <= (rd_addr.sel == SelNone) ? AxiRespSlverr : AxiRespOkay;
-    end
-  end
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      rvalid_q <= 1'b0;
-    end else if (rd_fire) begin
-      rvalid_q <= 1'b1;
-    end else if (s_axi_rready_i) begin
-      rvalid_q <= 1'b0;
-    end
-  end
-
-  assign s_axi_arready_o = rd_ready;
-  assign s_axi_rvalid_o  = rvalid_q;
-  assign s_axi_rdata_o   = rdata_q;
-  assign s_axi_rresp_o   = rresp_q;
-
-  // Protection, byte strobes and result payload are not used
+  // Result payload is not used
   logic unused_inputs;
-  assign unused_inputs = ^{s_axi_awprot_i, s_axi_arprot_i, s_axi_wstrb_i, res_i.rule, res_i.action};
+  assign unused_inputs = ^{res_i.rule, res_i.action};
 
 `ifndef SYNTHESIS
   logic [EpochW-1:0] epoch_prev_q;
-  logic              reset_seen;
-
-  // Skip the first edge of a reset that starts at time zero, where no flop has seen it yet
-  initial reset_seen = 1'b0;
-
-  always @(posedge clk_i) begin
-    reset_seen <= !rst_ni;
-  end
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -515,20 +492,6 @@ module kac_reg
       epoch_prev_q <= epoch_q;
     end
   end
-
-  // Host handshakes
-  `KAC_ASSERT_HANDSHAKE(axi_aw, s_axi_awvalid_i, s_axi_awready_o, s_axi_awaddr_i)
-  `KAC_ASSERT_HANDSHAKE(axi_w, s_axi_wvalid_i, s_axi_wready_o, s_axi_wdata_i)
-  `KAC_ASSERT_HANDSHAKE(axi_ar, s_axi_arvalid_i, s_axi_arready_o, s_axi_araddr_i)
-  `KAC_ASSERT_HANDSHAKE(axi_b, s_axi_bvalid_o, s_axi_bready_i, s_axi_bresp_o)
-  `KAC_ASSERT_HANDSHAKE(axi_r, s_axi_rvalid_o, s_axi_rready_i, {s_axi_rdata_o, s_axi_rresp_o})
-  `KAC_ASSERT(axi_ready_pair, s_axi_awready_o == s_axi_wready_o)
-  `KAC_ASSERT(axi_one_write, (s_axi_bvalid_o || commit_valid_q) |-> !s_axi_awready_o)
-  `KAC_ASSERT(axi_one_read, s_axi_rvalid_o |-> !s_axi_arready_o)
-  `KAC_ASSERT(
-      axi_idle_in_reset,
-      !rst_ni && reset_seen |-> !s_axi_awready_o && !s_axi_wready_o && !s_axi_arready_o && !s_axi_bvalid_o && !s_axi_rvalid_o,
-      clk_i, 1'b1)
 
   // Commits and epochs
   `KAC_ASSERT(commit_one_cycle, commit_o.valid |=> !commit_o.valid)
@@ -541,11 +504,16 @@ module kac_reg
   `KAC_ASSERT(epoch_single_step, EpochW'(epoch_q - epoch_prev_q) <= kac_epoch_t'(1'b1))
   `KAC_ASSERT(epoch_commit_step, commit_o.valid |=> epoch_q == epoch_prev_q + 1'b1)
 
-  `KAC_ASSERT_KNOWN(axi_bvalid_known, s_axi_bvalid_o)
-  `KAC_ASSERT_KNOWN(axi_rvalid_known, s_axi_rvalid_o)
+  `KAC_ASSERT(commit_holds_writes, commit_o.valid |-> !s_axi_awready_o)
+
+  // Error responses
+  `KAC_ASSERT(write_error_response, wr_error |=> s_axi_bvalid_o && s_axi_bresp_o == AxiRespSlverr)
+  `KAC_ASSERT(read_error_response,
+              rd_fire && rd_error |=> s_axi_rvalid_o && s_axi_rresp_o == AxiRespSlverr)
+
   `KAC_ASSERT_KNOWN(commit_valid_known, commit_o.valid)
-  `KAC_COVER(axi_read_write_together, wr_fire && rd_fire)
   `KAC_COVER(commit_out_of_range, wr_fire && wr_addr.sel == SelCommit && !commit_in_range)
+  `KAC_COVER(read_during_commit, rd_fire && commit_o.valid)
 
   // Commit targets
   `KAC_COVER(host_commit_node0, commit_o.valid && commit_o.target == CommitNode0)
