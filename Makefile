@@ -207,7 +207,7 @@ $(BUILD)/lpm_cases/.done: $(wildcard dv/scripts/kac_lpm_*.py)
 	@mkdir -p $(@D)
 	@rm -f $@
 	@python3 dv/scripts/kac_lpm_cases.py --out $(BUILD)/lpm_cases > $(BUILD)/lpm_cases.log 2>&1 \
-	  && touch $@ || echo "LPM case generation failed, see $(BUILD)/lpm_cases.log"
+	  && touch $@ || { echo "FAIL LPM case generation, see $(BUILD)/lpm_cases.log"; exit 1; }
 
 # Tests listed in LPM_TESTS_512 run on a testbench whose node memory has 512 words
 $(BUILD)/lpm512/obj/Vkac_lpm_tb: FORCE
@@ -278,8 +278,9 @@ synth:
 
 # Layout --------------------------------------------------------------------
 
-PNR_UNITS := kac_reg kac_keyq kac_hash kac_bloom kac_root kac_walk kac_match kac_rob
+PNR_UNITS := kac_reg kac_keyq kac_hash kac_bloom kac_root kac_walk kac_match kac_rob kac_lpm_top
 PNR_NODE_WORDS := 256
+PNR_LPM_NODE_WORDS := 512
 PNR_JOBS ?= 2
 NUM_CORES ?= $(shell nproc)
 PNR_CORES = $(shell echo $$(( $(NUM_CORES) / $(PNR_JOBS) > 0 ? $(NUM_CORES) / $(PNR_JOBS) : 1 )))
@@ -287,6 +288,7 @@ PNR_CORES = $(shell echo $$(( $(NUM_CORES) / $(PNR_JOBS) > 0 ? $(NUM_CORES) / $(
 # Run the flow on unit $(1) with MAKEFLAGS cleared, so that the options of
 # this make, -j among them, do not reach the flow
 pnr_flow = MAKEFLAGS= TMPDIR=/tmp KAC_ROOT=$(CURDIR) KAC_UNIT=$(1) KAC_NODE_WORDS=$(PNR_NODE_WORDS) \
+  KAC_LPM_NODE_WORDS=$(PNR_LPM_NODE_WORDS) \
   NUM_CORES=$(PNR_CORES) $(MAKE) --no-print-directory -C $(FLOW_HOME) \
   DESIGN_CONFIG=$(CURDIR)/syn/config.mk WORK_HOME=$(CURDIR)/$(BUILD)/pnr/$(1)
 

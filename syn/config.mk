@@ -67,5 +67,13 @@ export PLACE_DENSITY = 0.45
 export MACRO_PLACE_HALO = 10 10
 export PLACE_PINS_ARGS = -min_distance 4 -min_distance_in_tracks
 endif
+# The LPM engine is laid out whole. Its ten node-memory macros take most of
+# the core, and the 1,044-bit read and write buses need channels around them.
+ifeq ($(KAC_UNIT),kac_lpm_top)
+export CORE_UTILIZATION = 30
+export PLACE_DENSITY = 0.50
+export MACRO_PLACE_HALO = 10 10
+export PLACE_PINS_ARGS = -min_distance 4 -min_distance_in_tracks
+endif
 export PRE_CTS_TCL = $(KAC_ROOT)/syn/repair.tcl
 export PRE_GLOBAL_ROUTE_TCL = $(KAC_ROOT)/syn/repair.tcl
