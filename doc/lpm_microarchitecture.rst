@@ -95,14 +95,14 @@ A node read takes three cycles, and a context can be granted again in the cycle 
      - walk
      - The context can be granted again
 
-The compare of cycle t + 1 is the longest path: the memory's clock-to-output, a 128-bit magnitude compare, and the register setup. The key arrives through an eight-way multiplexer from the key store, in parallel with the memory access.
+The compare of cycle t + 1 runs from the memory's clock-to-output through a 128-bit magnitude compare to the stage registers. The key arrives through an eight-way multiplexer from the key store, in parallel with the memory access. In the synthesized netlist the arbiter's path from the head index to the address pins of the 27 node-memory macros is the longest, because one gate drives all 27 before placement buffers the net.
 
 A lookup of depth D accepted in cycle a is first granted in cycle a + 1, and its last step is in cycle a + 3D. Its result is offered from cycle a + 3D + 1 when it is at the head, so an idle engine returns a depth-7 lookup 22 cycles after acceptance.
 
 Arbiter
 ~~~~~~~
 
-A commit takes the memory in its cycle, and no read is granted in that cycle. Otherwise the arbiter grants the ready context nearest the head of the ring, by a priority search that starts at the head index. The host port accepts its next write only after a commit's response, so commits come at most once every three cycles. The oldest ready context waits at most one cycle. A younger one also waits for each older ready context, and because each context is ready at most once per three cycles, a ready context is granted within eight cycles.
+A commit takes the memory in its cycle, and no read is granted in that cycle. Otherwise the arbiter grants the ready context nearest the head of the ring, by a priority search that starts at the head index. The host port accepts its next write only after a commit's response, so commits come at most once every three cycles. The oldest ready context waits at most one cycle. A younger one also waits while older contexts take the memory, so the bound is per walk and not per read. A walk ends within 106 cycles of its start, which allows seven older walks of depth 7 ahead of it, its own three-cycle loop and a commit in every third cycle. An assertion checks this bound in every simulation.
 
 Contexts
 --------
@@ -116,7 +116,7 @@ The drain epoch is the admission epoch of the first walking context found from t
 Node memory
 -----------
 
-The node memory is one ``kac_ram_sp`` of ``NodeWords`` words of 1,044 bits. In the macro build the wrapper maps 2,048 words onto 27 columns of 2,048 x 39 macros. The memory's address and write data come from registers that are not reset: the commit address register and the staging words of ``kac_lpm_reg``, and the per-context pointers of ``kac_lpm_walk``. A reset during a commit can only cut the write of the addressed word, and never moves it to another word. The chip enable and write enable come from reset control state.
+The node memory is one ``kac_ram_sp`` of ``NodeWords`` words of 1,044 bits. In the macro build the wrapper maps 2,048 words onto 27 columns of 2,048 x 39 macros, and the 512-word layout build onto two rows of five 256 x 256 macros. The memory's address and write data come from registers that are not reset: the commit address register and the staging words of ``kac_lpm_reg``, and the per-context pointers of ``kac_lpm_walk``. A reset during a commit can only cut the write of the addressed word, and never moves it to another word. The chip enable and write enable come from reset control state.
 
 Host registers
 --------------
