@@ -132,3 +132,43 @@ Two faults of the plan showed up only when the RTL was measured, and their fixes
      - Medium
      - None. The target is met up to 24 enabled lengths and missed from 25, where the filter sustains about 3.0 probes per cycle on the generated set. The misses are listed as known issues
      - ``acl4k_len24`` to ``acl4k_len28``, ``acl4k_len32``
+
+LPM engine
+----------
+
+The plan of the LPM engine was reviewed once before its RTL was written, by a reviewer who had only the requirements and that plan. The reviewer worked plain lookups (a /0 route alone, a /128 route, a prefix that ends at the all-ones address, keys at an endpoint and one below it, depth 0), a commit against a read of the same word, a root write against an admission, reclaim and the epoch wrap, and found them correct. The findings below were fixed in the plan before the RTL was written. Test names are those of the LPM engine's verification plan.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 5 35 8 30 22
+
+   * - ID
+     - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - L1
+     - Eight depth-7 lookups are in flight and the result bus is held low. Every walk has ended, but a drain epoch taken from the head context's admission epoch stays at that epoch, so after a publish software cannot reclaim words until the result bus moves. A consumer that holds results until a route change completes deadlocks with the host
+     - Medium
+     - The drain epoch is the admission epoch of the oldest context that has not finished its walk, or the commit epoch when every walk has finished. A finished lookup waiting on the result bus does not hold it back
+     - ``lpm_drain_stalled``
+   * - L2
+     - Reset is asserted just before the clock edge at which a node commit writes a live word in place. A reset write enable can violate the macro's setup and leave the word mixed, and a reset address register can redirect the staged word to word 0 with good parity, which gives wrong next hops with no flag
+     - Medium
+     - A commit whose write response had not been given when reset came may leave its addressed word undefined and is repeated by software. The commit address, the staging words and the per-context pointers that drive the node memory's address and data are not reset, so a reset never redirects a write. The same rule holds for the classifier's commits, which use the same RAM wrapper
+     - ``lpm_reset_commit``
+   * - L3
+     - Two planned format checks could never fire. A 3-bit count cannot exceed seven, and an 11-bit pointer cannot pass 2,048 words. Their tests could not be written and mutants on them would survive
+     - Low
+     - The count check was dropped. The pointer-range check follows the ``NodeWords`` parameter and exists only when the node memory is smaller than the pointer space, as in the 512-word layout build. The kind against the level is checked in every build
+     - ``lpm_format_kind``, ``lpm_format_ptr`` (512-word testbench), ``tb_kac_lpm_node`` (both sizes)
+   * - L4
+     - Half-full trees need about 2,700 words and exactly seven levels at 4,096 prefixes, so the claim that 4,096 prefixes fit in 2,048 words through any update sequence depends on the table builder repacking
+     - Medium
+     - The table builder merges three sibling leaves that hold at most 16 intervals into two and rewrites their parent, which needs two free words. Without such siblings the tree is dense enough to fit
+     - ``lpm_update_long``, which checks the word count and depth after every update
+   * - L5
+     - The cell estimate left out the parity tree and the read multiplexers of the node memory. With them it is about 15,000 cells against 20,000, and a 128-bit compare after the macro output leaves about 1 ns of slack at 320 MHz
+     - Low
+     - The estimate was corrected. No change to the plan
+     - ``make synth``, cells per unit and slow-corner slack of ``kac_lpm_top``

@@ -77,11 +77,11 @@ package kac_lpm_pkg;
 
   // Node word, key 0 in the low bits
   typedef struct packed {
-    logic [ParitySlices-1:0]             parity;
-    kac_lpm_kind_e                       kind;
-    kac_lpm_branch_t                     count;
-    kac_lpm_slot_t [Fanout-1:0]          slot;
-    kac_lpm_addr_t [NodeKeys-1:0]        key;
+    logic [ParitySlices-1:0]      parity;
+    kac_lpm_kind_e                kind;
+    kac_lpm_branch_t              count;
+    kac_lpm_slot_t [Fanout-1:0]   slot;
+    kac_lpm_addr_t [NodeKeys-1:0] key;
   } kac_lpm_node_t;
 
   // Root register of one table

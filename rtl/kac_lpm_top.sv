@@ -48,23 +48,23 @@ module kac_lpm_top
 );
 
   // Registers to the engine
-  kac_lpm_root_t  [LpmTables-1:0] root;
-  kac_lpm_commit_t                commit;
-  kac_lpm_epoch_t                 commit_epoch;
-  kac_lpm_epoch_t                 drain_epoch;
-  logic                           res_fire;
-  kac_lpm_count_t                 res_count;
+  kac_lpm_root_t   [LpmTables-1:0] root;
+  kac_lpm_commit_t                 commit;
+  kac_lpm_epoch_t                  commit_epoch;
+  kac_lpm_epoch_t                  drain_epoch;
+  logic                            res_fire;
+  kac_lpm_count_t                  res_count;
 
   // Contexts to the walk
-  kac_lpm_start_t                 start;
-  kac_lpm_ctx_t                   head;
-  kac_lpm_done_t                  done;
+  kac_lpm_start_t                  start;
+  kac_lpm_ctx_t                    head;
+  kac_lpm_done_t                   done;
 
   // Read pipeline
-  kac_lpm_read_t                  read;
-  kac_lpm_node_t                  node;
-  kac_lpm_addr_t                  key_addr;
-  kac_lpm_step_t                  step;
+  kac_lpm_read_t                   read;
+  kac_lpm_node_t                   node;
+  kac_lpm_addr_t                   key_addr;
+  kac_lpm_step_t                   step;
 
   kac_lpm_reg #(
       .NodeWords(NodeWords)
@@ -152,7 +152,7 @@ module kac_lpm_top
   // Port checks
   `KAC_ASSERT_HANDSHAKE(lpm_key_bus, key_valid_i, key_ready_o, {key_table_i, key_tag_i, key_addr_i})
   `KAC_ASSERT_HANDSHAKE(lpm_result_bus, res_valid_o, res_ready_i, {res_tag_o, res_hit_o,
-                                                                    res_next_hop_o, res_error_o})
+                                                                   res_next_hop_o, res_error_o})
   `KAC_ASSERT_KNOWN(lpm_key_ready_known, key_ready_o)
   `KAC_ASSERT_KNOWN(lpm_res_valid_known, res_valid_o)
   `KAC_ASSERT(lpm_hit_no_error, res_valid_o && res_hit_o |-> res_error_o == '0)
