@@ -28,17 +28,22 @@ module kac_axi_bfm
     input  logic [         1:0] rresp_i
 );
 
-  // Stall settings. Address and data share one delay unless split_writes is set.
+  // Stall settings, passed to the master at every access. Address and data share one delay
+  // unless split_writes is set.
   int max_delay = 3;
   bit split_writes = 1'b0;
   int ready_pct = 70;
 
-  // Error record
-  int errors = 0;
-  string first_error = "";
+  // Error record of the master and of the checks below
+  int errors;
+  string first_error;
 
   // Accesses cut off by reset
   int aborted = 0;
+
+  // Accesses open at the port
+  int writes_open;
+  int reads_open;
 
   // Table versions: published and in progress
   int version_done = 0;
@@ -56,45 +61,53 @@ module kac_axi_bfm
   longint cycle = 0;
   localparam longint Forever = 64'h7FFF_FFFF_FFFF_FFFF;
 
-  logic awvalid_q, wvalid_q, bready_q, arvalid_q, rready_q;
-  logic [AxiAddrW-1:0] awaddr_q, araddr_q;
-  logic [AxiDataW-1:0] wdata_q;
-  logic [2:0] awprot_q, arprot_q;
-  logic [3:0] wstrb_q;
+  kac_axil_master #(
+      .AddrW(AxiAddrW),
+      .DataW(AxiDataW)
+  ) u_master (
+      .clk_i    (clk_i),
+      .rst_ni   (rst_ni),
+      .awvalid_o(awvalid_o),
+      .awready_i(awready_i),
+      .awaddr_o (awaddr_o),
+      .awprot_o (awprot_o),
+      .wvalid_o (wvalid_o),
+      .wready_i (wready_i),
+      .wdata_o  (wdata_o),
+      .wstrb_o  (wstrb_o),
+      .bvalid_i (bvalid_i),
+      .bready_o (bready_o),
+      .bresp_i  (bresp_i),
+      .arvalid_o(arvalid_o),
+      .arready_i(arready_i),
+      .araddr_o (araddr_o),
+      .arprot_o (arprot_o),
+      .rvalid_i (rvalid_i),
+      .rready_o (rready_o),
+      .rdata_i  (rdata_i),
+      .rresp_i  (rresp_i)
+  );
 
-  assign awvalid_o = awvalid_q;
-  assign awaddr_o  = awaddr_q;
-  assign awprot_o  = awprot_q;
-  assign wvalid_o  = wvalid_q;
-  assign wdata_o   = wdata_q;
-  assign wstrb_o   = wstrb_q;
-  assign bready_o  = bready_q;
-  assign arvalid_o = arvalid_q;
-  assign araddr_o  = araddr_q;
-  assign arprot_o  = arprot_q;
-  assign rready_o  = rready_q;
-
-  initial begin
-    awvalid_q = 1'b0;
-    wvalid_q  = 1'b0;
-    bready_q  = 1'b0;
-    arvalid_q = 1'b0;
-    rready_q  = 1'b0;
-    awaddr_q  = '0;
-    araddr_q  = '0;
-    wdata_q   = '0;
-    awprot_q  = '0;
-    arprot_q  = '0;
-    wstrb_q   = '0;
-    reset_shadow();
+  // Mirror the master's record
+  always_comb begin
+    errors = u_master.errors;
+    first_error = u_master.first_error;
+    writes_open = u_master.writes_open;
+    reads_open = u_master.reads_open;
   end
+
+  initial reset_shadow();
 
   always @(posedge clk_i) cycle <= cycle + 1;
 
   function automatic void error(string text);
-    errors++;
-    if (first_error == "") first_error = text;
-    $display("[%0d] ERROR axi: %s", cycle, text);
+    u_master.error(text);
+  endfunction
+
+  function automatic void apply_settings();
+    u_master.max_delay = max_delay;
+    u_master.split_writes = split_writes;
+    u_master.ready_pct = ready_pct;
   endfunction
 
   // Register state after reset
@@ -142,122 +155,41 @@ module kac_axi_bfm
     if (addr[5:0] == TblDefaultAction) action_until[t] = cycle + 1;
   endfunction
 
-  function automatic void drop_outputs();
-    awvalid_q <= 1'b0;
-    wvalid_q  <= 1'b0;
-    bready_q  <= 1'b0;
-    arvalid_q <= 1'b0;
-    rready_q  <= 1'b0;
-    aborted++;
-  endfunction
-
-  // Write with random valid delays and response stalls
+  // Write and check the response
   task automatic write(input logic [AxiAddrW-1:0] addr, input logic [AxiDataW-1:0] data,
                        input logic [1:0] exp_resp);
-    int aw_wait, w_wait, cycles;
-    bit aw_done, w_done;
     logic [1:0] resp;
+    int abort_mark;
+    apply_settings();
     note_write_start(addr, data);
-    aw_wait = $urandom_range(max_delay, 0);
-    w_wait  = split_writes ? $urandom_range(max_delay, 0) : aw_wait;
-    awaddr_q <= addr;
-    awprot_q <= 3'($urandom);
-    wdata_q  <= data;
-    wstrb_q  <= 4'($urandom);
-    aw_done = 0;
-    w_done  = 0;
-    cycles  = 0;
-
-    // Address and data
-    while (!(aw_done && w_done)) begin
-      awvalid_q <= !aw_done && cycles >= aw_wait;
-      wvalid_q  <= !w_done && cycles >= w_wait;
-      @(posedge clk_i);
-      if (!rst_ni) begin
-        drop_outputs();
-        return;
-      end
-      if (awvalid_q && awready_i) aw_done = 1;
-      if (wvalid_q && wready_i) w_done = 1;
-      cycles++;
+    abort_mark = u_master.aborted;
+    u_master.write(addr, data, resp);
+    if (u_master.aborted != abort_mark) begin
+      aborted++;
+      return;
     end
-    awvalid_q <= 1'b0;
-    wvalid_q  <= 1'b0;
-
-    // Response
-    forever begin
-      bready_q <= $urandom_range(99, 0) < ready_pct;
-      @(posedge clk_i);
-      if (!rst_ni) begin
-        drop_outputs();
-        return;
-      end
-      if (bvalid_i && bready_q) begin
-        resp = bresp_i;
-        break;
-      end
-    end
-    bready_q <= 1'b0;
     note_write_end(addr, resp);
     if (resp !== exp_resp)
       error($sformatf(
             "write 0x%03h <- 0x%08h: response %0d, expected %0d", addr, data, resp, exp_resp));
   endtask
 
-  // Read with random valid delay and data stalls
   task automatic read(input logic [AxiAddrW-1:0] addr, output logic [AxiDataW-1:0] data,
                       output logic [1:0] resp);
-    int ar_wait, cycles;
-    ar_wait = $urandom_range(max_delay, 0);
-    araddr_q <= addr;
-    arprot_q <= 3'($urandom);
-    cycles = 0;
-    data   = 'x;
-    resp   = 'x;
-    forever begin
-      arvalid_q <= cycles >= ar_wait;
-      @(posedge clk_i);
-      if (!rst_ni) begin
-        drop_outputs();
-        return;
-      end
-      if (arvalid_q && arready_i) break;
-      cycles++;
-    end
-    arvalid_q <= 1'b0;
-    forever begin
-      rready_q <= $urandom_range(99, 0) < ready_pct;
-      @(posedge clk_i);
-      if (!rst_ni) begin
-        drop_outputs();
-        return;
-      end
-      if (rvalid_i && rready_q) begin
-        data = rdata_i;
-        resp = rresp_i;
-        break;
-      end
-    end
-    rready_q <= 1'b0;
+    int abort_mark;
+    apply_settings();
+    abort_mark = u_master.aborted;
+    u_master.read(addr, data, resp);
+    if (u_master.aborted != abort_mark) aborted++;
   endtask
 
   task automatic read_check(input logic [AxiAddrW-1:0] addr, input logic [AxiDataW-1:0] exp_data,
                             input logic [1:0] exp_resp);
-    logic [AxiDataW-1:0] data;
-    logic [1:0] resp;
     int abort_mark;
-    abort_mark = aborted;
-    read(addr, data, resp);
-    if (aborted != abort_mark) return;
-    if (resp !== exp_resp || data !== exp_data)
-      error($sformatf(
-            "read 0x%03h: data 0x%08h response %0d, expected 0x%08h response %0d",
-            addr,
-            data,
-            resp,
-            exp_data,
-            exp_resp
-            ));
+    apply_settings();
+    abort_mark = u_master.aborted;
+    u_master.read_check(addr, exp_data, exp_resp);
+    if (u_master.aborted != abort_mark) aborted++;
   endtask
 
   // Epoch a has reached epoch b
@@ -313,48 +245,5 @@ module kac_axi_bfm
       if (aborted != abort_mark) return;
     end
   endtask
-
-  // Protocol checks at the host port
-  int writes_open = 0;
-  int reads_open = 0;
-  logic bhold_q, rhold_q;
-  logic [1:0] bresp_seen, rresp_seen;
-  logic [AxiDataW-1:0] rdata_seen;
-
-  always @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      writes_open <= 0;
-      reads_open <= 0;
-      bhold_q <= 1'b0;
-      rhold_q <= 1'b0;
-    end else begin
-      if ((awvalid_o && awready_i) != (wvalid_o && wready_i))
-        error($sformatf(
-              "write address and data accepted in different cycles: awvalid %0d awready %0d wvalid %0d wready %0d",
-              awvalid_o,
-              awready_i,
-              wvalid_o,
-              wready_i
-              ));
-      if (bvalid_i && writes_open + int'(awvalid_o && awready_i) == 0)
-        error("write response without a write");
-      if (rvalid_i && reads_open == 0) error("read data without a read");
-      if (bhold_q && (!bvalid_i || bresp_i != bresp_seen))
-        error("write response dropped or changed abort_mark bready");
-      if (rhold_q && (!rvalid_i || rresp_i != rresp_seen || rdata_i != rdata_seen))
-        error("read data dropped or changed abort_mark rready");
-      if (awvalid_o && awready_i && writes_open > 0 && !(bvalid_i && bready_o))
-        error("second write accepted while one is open");
-      if (arvalid_o && arready_i && reads_open > 0 && !(rvalid_i && rready_o))
-        error("second read accepted while one is open");
-      writes_open <= writes_open + int'(awvalid_o && awready_i) - int'(bvalid_i && bready_o);
-      reads_open <= reads_open + int'(arvalid_o && arready_i) - int'(rvalid_i && rready_o);
-      bhold_q <= bvalid_i && !bready_o;
-      rhold_q <= rvalid_i && !rready_o;
-      bresp_seen <= bresp_i;
-      rresp_seen <= rresp_i;
-      rdata_seen <= rdata_i;
-    end
-  end
 
 endmodule
