@@ -1,0 +1,246 @@
+Kerry-ACL LPM engine verification plan
+======================================
+
+The LPM engine is verified at the top level against a reference model written from the LPM engine interface specification. The model holds each table as a plain list of prefixes and finds the longest match by linear search, so it shares nothing with the trees that the engine walks. A Python table builder, also written from the specification, turns prefix lists into node words, root registers and copy-on-write update sequences. The testbench loads what the builder writes through the host port, sends keys, and checks every result against the model.
+
+Testbench
+---------
+
+The testbench (``kac_lpm_tb``) is module-based SystemVerilog with tasks. It drives the block only through its ports and runs one test per simulation, chosen with ``+test=<name>``, on one case directory given with ``+case=<dir>``. Its parameter ``NodeWords`` is passed to the block. The default is 2,048, and ``make`` builds a second binary with 512 words for the tests that need a reduced node memory.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 24 76
+
+   * - Part
+     - Role
+   * - ``kac_lpm_tb``
+     - Clock, reset, the block (``u_dut``), the host thread that carries out ``script.txt``, the key thread, the scoreboard, the reset and bus checks and the cycle watchdog
+   * - ``kac_lpm_tests.svh``
+     - The test bodies, included in ``kac_lpm_tb``
+   * - ``kac_axil_master``
+     - AXI4-Lite master shared with the classifier's testbench. Random valid delays, optionally split address and data, random ``bready`` and ``rready`` stalls, and an abort when reset comes. It checks that address and data are accepted together, that at most one write and one read are open, and that responses stay stable until taken
+   * - ``kac_lpm_key_src``
+     - Key source with random stalls and random tags
+   * - ``kac_res_sink``
+     - Result receiver with no back-pressure, random back-pressure, or long stalls
+   * - ``kac_lpm_ref_pkg``
+     - Reads the case files and keeps the model versions. Each version holds, per table, the list of (prefix, length, next hop) and the default next hop
+   * - ``kac_lpm_tb_cover``
+     - Cover points seen at the ports
+
+Case files
+----------
+
+A case is a directory with two text files, ``script.txt`` and ``keys.txt``. ``python3 dv/scripts/kac_lpm_cases.py --out build/lpm_cases`` writes every case, and ``make lpm-cases`` runs it. Numbers are hexadecimal without a prefix unless noted, fields are separated by one space, and a line that starts with ``#`` is a comment.
+
+``script.txt`` holds the host and model operations, which the host thread carries out in order.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 36 64
+
+   * - Line
+     - Action
+   * - ``node <addr> <word>``
+     - Stage the 1,044-bit word (261 digits, most significant first) in ``STAGE0`` to ``STAGE32`` and write ``COMMIT`` with the address. Staging registers that already hold the right part are not written again
+   * - ``root <table> <value>``
+     - Write ``ROOT<table>`` (table decimal, value 8 digits)
+   * - ``add <table> <prefix> <len> <hop>``
+     - Pending model change: add a prefix (32 digits, length decimal 0 to 128, next hop 4 digits)
+   * - ``del <table> <prefix> <len>``
+     - Pending model change: remove the prefix
+   * - ``set <table> <prefix> <len> <hop>``
+     - Pending model change: give the prefix a new next hop
+   * - ``default <table> <hop>``
+     - Pending model change: the table's default next hop
+   * - ``publish``
+     - The next ``node`` or ``root`` line is a publishing write. Every pending change takes effect with it as one new model version
+   * - ``drain``
+     - Read ``COMMIT_EPOCH`` as E, then read ``DRAIN_EPOCH`` until it has reached E
+   * - ``free <addr> ...``
+     - The words were reclaimed after the drain before. Each is overwritten with a word of all ones, which fails parity in every slice, so a lookup that still reads it fails the test
+   * - ``stats <words> <depth0> ... <depth7>``
+     - The builder's count of words in use (decimal) and each table's depth after an update. The test fails when the words exceed ``NodeWords`` or a depth exceeds 7
+   * - ``expect_slverr``
+     - The next ``node`` or ``root`` line must be answered SLVERR. The testbench then checks that the commit epoch, and for a root write the register, did not change
+   * - ``mark <name>``
+     - A named point. ``mark traffic`` ends the initial load of an update case and ``mark end`` closes the script. ``mark wrap`` asks the testbench to step the commit epoch with root rewrites that change nothing until the lines that follow cross 65,535. ``mark stall`` and ``mark release`` bound the stalled update of ``lpm_drain_stalled``, and ``mark reset_commit`` comes before each commit that ``lpm_reset_commit`` cuts with resets
+
+The initial load is the node lines, then for each table its ``add`` lines, a ``default`` line, ``publish`` and its root line.
+
+``keys.txt`` holds one key a line as ``<table> <addr> <expect>``, with the table decimal, the address in 32 digits, and the expected outcome ``ok``, ``parity`` or ``format``. An ``ok`` key must return the model's longest match. A ``parity`` or ``format`` key reaches a corrupted or malformed node by the builder's own tree walk, and its result must be hit clear, the table's default next hop and that error flag alone.
+
+Checks
+------
+
+The scoreboard records every accepted key with its tag, table, address, acceptance cycle and the newest model version in force. Every result must carry the tag of the oldest outstanding key and equal the model's outcome for one of the versions the key may see. Hit, next hop and both error flags are compared exactly.
+
+The versions a key may see run from the one in force when it was accepted to the newest one issued when its result left. A version published by a ``COMMIT`` is in force for keys accepted after its write response. A version published by a root write is in force for keys accepted after the write's acceptance cycle, and a key accepted in or before that cycle must see the older version, because the root register is latched at acceptance.
+
+The test stops at once on any of the following:
+
+* a result with no outstanding key, or with the wrong tag,
+* a result dropped or changed before ``res_ready_i``,
+* ``key_ready_o`` high with eight keys outstanding and no result leaving,
+* any ready or valid output high while ``rst_ni`` is low,
+* a host response other than the one expected, or a read value that differs from the register's known value,
+* ``COMMIT_EPOCH`` different from the count of accepted commits and root writes since reset, or ``DRAIN_EPOCH`` ahead of it,
+* a drain that does not complete within 5,000 reads.
+
+At the end of every test the scoreboard waits for every result, then reads ``LOOKUPS``, ``HITS``, ``PARITY_ERRORS`` and ``FORMAT_ERRORS`` and compares them with its own counts since the last reset, and checks that ``DRAIN_EPOCH`` equals ``COMMIT_EPOCH``.
+
+Tests
+-----
+
+Each test is run with ``make BUILD=<dir> run-<test>`` and reads the case of the same name without the ``lpm_`` prefix unless the table says otherwise. A test loads its case, sends every key with random key stalls (10%) and random result back-pressure (ready 60% of cycles), and checks every result. In an update case the keys are sent from ``mark traffic`` on, again and again until the script is done.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 22 14 64
+
+   * - Test
+     - Case
+     - Checks
+   * - ``lpm_regs``
+     - ``regs``
+     - ``ID``, ``VERSION``, ``PARAMS``, reset values, staging read-back, ``COMMIT`` reads zero, writes to read-only registers, SLVERR and zero data on unmapped and unaligned addresses, epoch steps on commits and root writes but not on staging or SLVERR writes, root register reserved bits, depth-0 lookups, then a small table and the counters
+   * - ``lpm_empty``
+     - ``empty``
+     - Every table at depth 0 with its own default next hop
+   * - ``lpm_default_route``
+     - ``default_route``
+     - A /0 route alone in a table, the other tables empty
+   * - ``lpm_host_route``
+     - ``host_route``
+     - /128 routes, with keys at, one below and one above each
+   * - ``lpm_all_ones``
+     - ``all_ones``
+     - Prefixes that end at the all-ones address, and keys at it
+   * - ``lpm_nested``
+     - ``nested``
+     - Prefixes nested up to eight deep
+   * - ``lpm_adjacent``
+     - ``adjacent``
+     - Adjacent prefixes of equal and different lengths with equal and different next hops
+   * - ``lpm_endpoints``
+     - ``endpoints``
+     - A random set with keys at every endpoint, one below and one above
+   * - ``lpm_depths``
+     - ``depths``
+     - Table t at depth t, keys of all tables interleaved
+   * - ``lpm_full_one``
+     - ``full_one``
+     - 4,096 prefixes in one table, keys shuffled
+   * - ``lpm_full_eight``
+     - ``full_eight``
+     - 4,096 prefixes over eight tables, keys shuffled
+   * - ``lpm_random``
+     - ``random``
+     - About 1,000 random prefixes over several tables, key stalls of 20% and result ready 50%
+   * - ``lpm_backpressure``
+     - ``random``
+     - Result stalls of 200 to 600 cycles with no key stalls. Fails unless the bus was stalled with eight lookups outstanding and no key accepted for 32 cycles
+   * - ``lpm_parity``
+     - ``parity``
+     - A flipped bit in each of the eight slices and in each parity bit, at several levels
+   * - ``lpm_format_kind``
+     - ``format_kind``
+     - A wrong kind at each level 0 to 6 of depth-7 tables
+   * - ``lpm_format_ptr``
+     - ``format_ptr``
+     - On the 512-word build: a selected child pointer of 512 or more, a ``COMMIT`` to word 512 and a root write with pointer 600, both SLVERR
+   * - ``lpm_publish_root``
+     - ``publish_root``
+     - Each publish waits until eight keys are outstanding (result ready 30%). The table is then flipped between its old and new root, each flip a publish, until three root writes were accepted in the cycle of a key acceptance, ending on the new root
+   * - ``lpm_publish_subtree``
+     - ``publish_subtree``
+     - A commit that rewrites a live internal node, issued with eight keys outstanding
+   * - ``lpm_update_mix``
+     - ``update_mix``
+     - Random inserts, deletes and next-hop changes on about 1,000 prefixes under traffic, each published, drained and reclaimed
+   * - ``lpm_epoch_wrap``
+     - ``epoch_wrap``
+     - Root rewrites that change nothing take the commit epoch to just below 65,535, so that the publish, drain and reclaim that follow cross the wrap. Fails unless a ``COMMIT_EPOCH`` read showed the wrap
+   * - ``lpm_reset_traffic``
+     - ``reset_traffic``
+     - Reset with at least four keys outstanding, a result offered and a host access open. A key, a staging write and a ``COMMIT_EPOCH`` read are offered in the first cycle after reset, and the key must return a miss with next hop 0. The root registers are then rewritten under traffic, and the node memory must have kept the tables
+   * - ``lpm_drain_stalled``
+     - ``drain_stalled``
+     - At ``mark stall`` the result bus is held until eight depth-7 lookups are outstanding and complete. The update between the marks then publishes, drains and reclaims with the bus still held, and at ``mark release`` the bus is released and every result checked
+   * - ``lpm_reset_commit``
+     - ``reset_commit``
+     - For each commit after a ``mark reset_commit``, which rewrites a live word, seven resets from 1 ns before the clock edge at which the write could first be accepted to after its response, in steps of half a cycle, alternating the new and the old word. After each reset the commit is repeated from the kept staging registers, the roots are rewritten, and 100 more results are checked
+   * - ``lpm_update_long``
+     - ``update_long``
+     - A long random update sequence at 4,096 prefixes under traffic, with the word count and depths checked after every update
+   * - ``lpm_throughput``
+     - ``full_one``
+     - 20,000 lookups, no stalls. Target at most 8.6 cycles per lookup
+   * - ``lpm_throughput_d7``
+     - ``depth7``
+     - As above on a depth-7 table. Target 8.6
+   * - ``lpm_latency_d7``
+     - ``depth7``
+     - One key at a time on an idle engine. Target at most 32 cycles from key acceptance to result valid, worst case over every key
+
+Throughput is the number of cycles from the first key accepted to the last result, divided by the number of lookups. A performance test prints one line per figure, such as ``FIGURE lpm_throughput cycles_per_lookup=4.10 target<=8.6``, with ``MISSED`` appended when the target is not met. It then finishes its other checks and fails with the reason ``missed target``.
+
+Cover points
+------------
+
+The points below are concurrent covers in ``kac_lpm_tb_cover``, written with ``KAC_COVER``. The module also counts each one, and the tests named in the table fail when their point was never hit.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 46 24
+
+   * - Point
+     - Condition
+     - Required by
+   * - ``lpm_ring_full``
+     - Eight keys outstanding
+     - ``lpm_drain_stalled``
+   * - ``lpm_stalled_all_complete``
+     - Eight keys outstanding, result offered and not taken, no key accepted for 32 cycles
+     - ``lpm_backpressure``, ``lpm_drain_stalled``
+   * - ``lpm_root_write_at_key``
+     - A root write accepted in the cycle of a key acceptance
+     - ``lpm_publish_root``
+   * - ``lpm_depth_returned``
+     - A result returned for each depth 0 to 7, the depth taken from the root writes seen at the port
+     - ``lpm_depths``
+   * - ``lpm_parity_result``, ``lpm_format_result``
+     - A result with each error flag
+     - ``lpm_parity``, ``lpm_format_kind``, ``lpm_format_ptr``
+   * - ``lpm_epoch_wrap``
+     - A ``COMMIT_EPOCH`` read lower than the one before
+     - ``lpm_epoch_wrap``
+   * - ``lpm_reset_in_flight``
+     - Reset asserted with keys outstanding
+     - ``lpm_reset_traffic``
+
+Running a test
+--------------
+
+To run one test by hand from the repository root, use for example::
+
+   build/lpm/obj/Vkac_lpm_tb +verilator+rand+reset+2 +verilator+seed+1 +test=lpm_random \
+     +case=build/lpm_cases/random +shuffle +key_stall=20 +sink_ready=50
+
+Other plusargs are ``+max_cycles=<n>`` (default 5,000,000), past which the watchdog fails the test, ``+axi_fast``, which removes the host stalls, and ``+perf``, ``+figure``, ``+target`` and ``+lookups`` for the performance tests. ``dv/tb/lpm_tests.mk`` gives each test its case and plusargs.
+
+Readings of the specification
+-----------------------------
+
+Where the interface specification leaves room, the testbench takes the following readings.
+
+* A key accepted in the cycle of a root write uses the old root register, so it may not see any version published by that write or later.
+* A lookup that reaches a poisoned word after its drain is a fault of the block, because the drain epoch must not reach the publish epoch while such a lookup is still reading.
+* ``key_ready_o`` may be high with eight keys outstanding only in a cycle where a result leaves.
+* The staging registers keep their contents across a reset. After a staging write cut off by reset the testbench stages every part again.
+
+Not covered
+-----------
+
+The cases never publish twice into one subtree within one drain, because the specification leaves that result undefined. The pointer-range format check cannot fire in the 2,048-word build, so it is tested only on the 512-word build.
