@@ -65,7 +65,7 @@ A case is a directory with two text files, ``script.txt`` and ``keys.txt``. ``py
    * - ``expect_slverr``
      - The next ``node`` or ``root`` line must be answered SLVERR. The testbench then checks that the commit epoch, and for a root write the register, did not change
    * - ``mark <name>``
-     - A named point. ``mark traffic`` ends the initial load of an update case and ``mark end`` closes the script. ``mark wrap`` asks the testbench to step the commit epoch with root rewrites that change nothing until the lines that follow cross 65,535. ``mark stall`` and ``mark release`` bound the stalled update of ``lpm_drain_stalled``, and ``mark reset_commit`` comes before each commit that ``lpm_reset_commit`` cuts with resets
+     - A named point. ``mark traffic`` ends the initial load of an update case and ``mark end`` closes the script. ``mark wrap`` asks the testbench to step the commit epoch with root rewrites that change nothing until the lines that follow cross 65,535. ``mark stall`` and ``mark release`` bound the stalled update of ``lpm_drain_stalled``, and ``mark reset_commit`` comes before each commit that ``lpm_reset_commit`` cuts with resets. ``mark reset`` in the case of ``lpm_reset_traffic`` is ignored, because that test picks its own reset point and rewrites the root registers itself
 
 The initial load is the node lines, then for each table its ``add`` lines, a ``default`` line, ``publish`` and its root line.
 

@@ -590,7 +590,7 @@ The top-level testbench drives the block only through its ports, apart from one 
    * - ``kac_tb``
      - Clock, reset, the block (``u_dut``), the scoreboard, the reset and bus checks, the cycle watchdog and the tests
    * - ``kac_axi_bfm``
-     - AXI4-Lite master with random valid delays and random ``bready`` and ``rready`` stalls. Plays ``prog.txt`` and keeps a shadow of each table's bound and default action
+     - Plays ``prog.txt`` through the AXI4-Lite master ``kac_axil_master``, which it shares with the LPM engine's testbench and which adds random valid delays and random ``bready`` and ``rready`` stalls. Keeps a shadow of each table's bound and default action
    * - ``kac_key_src``
      - Key source with random stalls. Sends the keys of ``keys.txt`` in order with 8-bit wrapping tags
    * - ``kac_res_sink``
