@@ -296,6 +296,7 @@ module kac_lpm_ctx
              res_valid_o && !res_ready_i ##1 res_valid_o && drain_epoch_o != $past(drain_epoch_o))
 
 `ifdef FORMAL
+  // These use the checking logic above, so the prover reads the file without SYNTHESIS
   always_comb begin
     if (rst_ni) begin
       assert ((done_q & ~busy_q) == '0);

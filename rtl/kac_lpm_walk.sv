@@ -256,6 +256,7 @@ module kac_lpm_walk
 `endif
 
 `ifdef FORMAL
+  // These use the checking logic above, so the prover reads the file without SYNTHESIS
   always_comb begin
     if (rst_ni) begin
       assert ((grant_vec & (grant_vec - 1'b1)) == '0);
