@@ -50,7 +50,12 @@ run_one() {
   # Run the one test in the copy
   case $test in
     tb_*) target=build/unit/${test#tb_}/result built=build/unit/${test#tb_}/obj/build.ok ;;
-    lpm_*) target=build/lpm/$test/result built=build/lpm/obj/build.ok ;;
+    lpm_*)
+      target=build/lpm/$test/result built=build/lpm/obj/build.ok
+      if sed -n 's/^LPM_TESTS_512 := //p' "$dir/dv/tb/lpm_tests.mk" | grep -qw -- "$test"; then
+        built=build/lpm512/obj/build.ok
+      fi
+      ;;
     *) target=build/top/$test/result built=build/top/obj/build.ok ;;
   esac
   make -C "$dir" --no-print-directory TEST_TIMEOUT="$limit" VL_BUILD_JOBS=2 "$target" > "$dir/make.log" 2>&1 || true

@@ -41,9 +41,14 @@ module kac_lpm_tb #(
   logic [3:0] wstrb;
   logic [1:0] bresp, rresp;
 
+  // Run the synthesized netlist, which has no parameters, when KAC_GATE is defined
+`ifdef KAC_GATE
+  kac_lpm_top u_dut (
+`else
   kac_lpm_top #(
       .NodeWords(NodeWords)
   ) u_dut (
+`endif
       .clk_i          (clk),
       .rst_ni         (rst_n),
       .key_valid_i    (key_valid),
