@@ -3,7 +3,7 @@
 SHELL := /bin/bash
 .SHELLFLAGS := -o pipefail -c
 .DEFAULT_GOAL := ci
-.PHONY: ci lint test elab synth pnr gate gate-test gate-reset formal coverage mutants cases lpm-cases clean FORCE
+.PHONY: ci lint test elab synth pnr gate gate-test gate-reset gate-lpm-test gate-lpm-reset formal coverage mutants cases lpm-cases clean FORCE
 
 BUILD := build
 SEED ?= 1
@@ -327,7 +327,11 @@ GATE_MODELS_VL := $(foreach file,$(GATE_MODELS),$(if $(findstring _SEQ_,$(file))
   $(ASAP7_VERILOG)/dff.v \
   dv/gate/kac_gate_cells.v syn/models/ICGx1_ASAP7_75t_R.v
 
-gate: gate-test gate-reset
+# LPM engine netlist and the test run on it
+GATE_LPM_NETLIST := $(BUILD)/synth_lpm/results/asap7/kac_lpm_top/base/1_2_yosys.v
+GATE_LPM_TEST := lpm_depths
+
+gate: gate-test gate-reset gate-lpm-test gate-lpm-reset
 
 gate-test: $(BUILD)/gate/$(GATE_TEST)/result
 	@grep -q "^PASS $(GATE_TEST)$$" $<
@@ -335,7 +339,13 @@ gate-test: $(BUILD)/gate/$(GATE_TEST)/result
 gate-reset: $(BUILD)/gate/reset/result
 	@grep -q "^PASS gate_reset$$" $<
 
-$(GATE_NETLIST):
+gate-lpm-test: $(BUILD)/gate_lpm/$(GATE_LPM_TEST)/result
+	@grep -q "^PASS $(GATE_LPM_TEST)$$" $<
+
+gate-lpm-reset: $(BUILD)/gate_lpm/reset/result
+	@grep -q "^PASS lpm_gate_reset$$" $<
+
+$(GATE_NETLIST) $(GATE_LPM_NETLIST):
 	@echo "FAIL no netlist at $@, run make BUILD=$(BUILD) synth first"
 	@exit 1
 
@@ -366,6 +376,38 @@ $(BUILD)/gate/reset/result: $(GATE_NETLIST) FORCE
 	  if [ $$rc -eq 0 ] && [ "$$last" = "PASS gate_reset" ]; then echo "PASS gate_reset"; \
 	  elif grep -q "^FAIL gate_reset" $(@D)/run.log; then grep -m 1 "^FAIL gate_reset" $(@D)/run.log; \
 	  else echo "FAIL gate_reset: exit code $$rc, $${last:0:200}"; fi > $@; \
+	fi
+	@cat $@
+
+# Build the LPM testbench on the netlist, with kac_lpm_pkg in place of the RTL.
+# The netlist is synthesized with the 2048 words that the testbench assumes.
+$(BUILD)/gate_lpm/kac_lpm_tb.f: FORCE
+	@mkdir -p $(@D)
+	@{ echo "+incdir+rtl"; echo "rtl/kac_lpm_pkg.sv"; grep -v "^-f $(LPM_F)$$" dv/tb/kac_lpm_tb.f; } > $@
+
+$(BUILD)/gate_lpm/obj/Vkac_lpm_tb: $(GATE_LPM_NETLIST) $(BUILD)/gate_lpm/kac_lpm_tb.f FORCE
+	$(call vl_build,$(@D),kac_lpm_tb,$(BUILD)/gate_lpm/kac_lpm_tb.f,-DKAC_GATE -Wno-SPECIFYIGN \
+	  $(GATE_LPM_NETLIST) $(GATE_MODELS_VL))
+
+$(BUILD)/gate_lpm/$(GATE_LPM_TEST)/result: $(BUILD)/gate_lpm/obj/Vkac_lpm_tb $(BUILD)/lpm_cases/.done FORCE
+	$(call vl_run,$(GATE_LPM_TEST),$(@D),$<,+test=$(GATE_LPM_TEST) \
+	  +case=$(BUILD)/lpm_cases/$(LPM_CASE_$(GATE_LPM_TEST)) $(LPM_ARGS_$(GATE_LPM_TEST)))
+
+# Start the LPM engine from unknown state in Icarus
+$(BUILD)/gate_lpm/reset/result: $(GATE_LPM_NETLIST) FORCE
+	@mkdir -p $(@D)
+	@rm -f $@
+	@echo "build lpm_gate_reset"
+	@if ! iverilog -g2012 -gno-specify -I rtl -s kac_lpm_gate_reset_tb -o $(@D)/reset.vvp rtl/kac_lpm_pkg.sv \
+	    dv/gate/kac_lpm_gate_reset_tb.sv $(GATE_LPM_NETLIST) $(GATE_MODELS) > $(@D)/build.log 2>&1; then \
+	  echo "FAIL lpm_gate_reset: build failed, see $(@D)/build.log" > $@; \
+	else \
+	  echo "run lpm_gate_reset"; \
+	  rc=0; timeout $(TEST_TIMEOUT) vvp -n $(@D)/reset.vvp > $(@D)/run.log 2>&1 || rc=$$?; \
+	  last=$$(grep -v '^\S*: \$$finish' $(@D)/run.log | tail -n 1); \
+	  if [ $$rc -eq 0 ] && [ "$$last" = "PASS lpm_gate_reset" ]; then echo "PASS lpm_gate_reset"; \
+	  elif grep -q "^FAIL lpm_gate_reset" $(@D)/run.log; then grep -m 1 "^FAIL lpm_gate_reset" $(@D)/run.log; \
+	  else echo "FAIL lpm_gate_reset: exit code $$rc, $${last:0:200}"; fi > $@; \
 	fi
 	@cat $@
 
@@ -409,8 +451,13 @@ $(BUILD)/formal/%.result: FORCE
 
 COV_UNIT := $(UNITS:%=$(BUILD)/cov/unit/%/result)
 COV_TOP := $(TOP_TESTS:%=$(BUILD)/cov/top/%/result)
+COV_LPM := $(LPM_TESTS:%=$(BUILD)/cov/lpm/%/result)
 
-coverage: $(COV_UNIT) $(COV_TOP)
+# LPM builds count each instance apart, so that every depth, branch and parity
+# slice of a generate loop is a cover point of its own
+VL_COV_LPM := $(VL_COV) --coverage-per-instance
+
+coverage: $(COV_UNIT) $(COV_TOP) $(COV_LPM)
 	@cat $^ | sed 's/^/coverage run: /'
 	@rm -f $(BUILD)/cov/merged.dat
 	@verilator_coverage --write $(BUILD)/cov/merged.dat $(wildcard $(BUILD)/cov/*/*/coverage.dat)
@@ -418,18 +465,36 @@ coverage: $(COV_UNIT) $(COV_TOP)
 	@python3 dv/coverage/report.py $(BUILD)/cov/merged.dat
 
 $(BUILD)/cov/unit/%/obj/Vtb: FORCE
-	$(call vl_build,$(BUILD)/cov/unit/$*/obj,tb_$*,dv/unit/$*/tb.f,$(VL_COV))
+	$(call vl_build,$(BUILD)/cov/unit/$*/obj,tb_$*,dv/unit/$*/tb.f, \
+	  $(if $(filter kac_lpm_%,$*),$(VL_COV_LPM),$(VL_COV)))
 
+# A failing test writes no coverage, so the file of an earlier run is removed first
 $(BUILD)/cov/unit/%/result: $(BUILD)/cov/unit/%/obj/Vtb FORCE
+	@rm -f $(BUILD)/cov/unit/$*/coverage.dat
 	$(call vl_run,tb_$*,$(BUILD)/cov/unit/$*,$<,+verilator+coverage+file+$(BUILD)/cov/unit/$*/coverage.dat)
 
 $(BUILD)/cov/top/obj/Vkac_tb: FORCE
 	$(call vl_build,$(@D),kac_tb,dv/tb/kac_tb.f,$(VL_COV))
 
 $(BUILD)/cov/top/%/result: $(BUILD)/cov/top/obj/Vkac_tb $(BUILD)/cases/.done FORCE
+	@rm -f $(BUILD)/cov/top/$*/coverage.dat
 	$(call vl_run,$*,$(BUILD)/cov/top/$*,$(BUILD)/cov/top/obj/Vkac_tb,+test=$* \
 	  $(if $(CASE_$*),+case=$(BUILD)/cases/$(CASE_$*)) $(ARGS_$*) \
 	  +verilator+coverage+file+$(BUILD)/cov/top/$*/coverage.dat)
+
+$(BUILD)/cov/lpm/obj/Vkac_lpm_tb: FORCE
+	$(call vl_build,$(@D),kac_lpm_tb,dv/tb/kac_lpm_tb.f,$(VL_COV_LPM))
+
+$(BUILD)/cov/lpm512/obj/Vkac_lpm_tb: FORCE
+	$(call vl_build,$(@D),kac_lpm_tb,dv/tb/kac_lpm_tb.f,$(VL_COV_LPM) -GNodeWords=512)
+
+cov_lpm_bin = $(BUILD)/cov/$(if $(filter $(1),$(LPM_TESTS_512)),lpm512,lpm)/obj/Vkac_lpm_tb
+
+$(BUILD)/cov/lpm/%/result: $$(call cov_lpm_bin,$$*) $(BUILD)/lpm_cases/.done FORCE
+	@rm -f $(BUILD)/cov/lpm/$*/coverage.dat
+	$(call vl_run,$*,$(BUILD)/cov/lpm/$*,$(call cov_lpm_bin,$*),+test=$* \
+	  $(if $(LPM_CASE_$*),+case=$(BUILD)/lpm_cases/$(LPM_CASE_$*)) $(LPM_ARGS_$*) \
+	  +verilator+coverage+file+$(BUILD)/cov/lpm/$*/coverage.dat)
 
 # Mutants -------------------------------------------------------------------
 

@@ -189,36 +189,243 @@ Throughput is the number of cycles from the first key accepted to the last resul
 Cover points
 ------------
 
-The points below are concurrent covers in ``kac_lpm_tb_cover``, written with ``KAC_COVER``. The module also counts each one, and the tests named in the table fail when their point was never hit.
+Every point below is counted by one concurrent cover written with ``KAC_COVER``. The cover sits in the unit that holds its state, or in ``kac_lpm_tb_cover`` when it is seen at the ports. A point name starts with its group (``lpm_flow_``, ``lpm_update_``, ``lpm_walk_``, ``lpm_err_`` or ``lpm_host_``), so it never clashes with a group of the classifier. ``make coverage`` merges the runs of every test above and of ``tb_kac_lpm_node`` and counts the points of each group in the tables below. It fails when a listed cover is not compiled or never hit, when ``kac_lpm_tb_cover`` holds a cover with a group prefix that the tables do not list, and when any other cover of the engine is never hit. A point that no test can hit must be moved into a table titled "Not hit" in this section, with its reason in the last column. No point is listed as not hit at present.
 
-.. list-table::
+The LPM builds count coverage per instance, so each pass of a generate loop is a cover of its own, named with its scope and index (``gen_parity_cover[3].node_cover_slice``). A name with a range in braces stands for one point per value, and the cover in the same row takes the same value. ``node_cover_pointer_range`` exists only when ``NodeWords`` is below 2,048, so it is compiled in the 512-word build and in ``tb_kac_lpm_node`` alone. Note that a test that fails stops at ``$fatal`` and writes no coverage.
+
+.. list-table:: LPM flow control
    :header-rows: 1
-   :widths: 30 46 24
+   :widths: 24 30 14 16 16
 
    * - Point
      - Condition
-     - Required by
-   * - ``lpm_ring_full``
-     - Eight keys outstanding
+     - Unit
+     - Cover
+     - Hit by
+   * - ``lpm_flow_ring_full``
+     - Eight keys are outstanding at the ports
+     - ``kac_lpm_tb_cover``
+     - ``lpm_flow_ring_full``
      - ``lpm_drain_stalled``
-   * - ``lpm_stalled_all_complete``
-     - Eight keys outstanding, result offered and not taken, no key accepted for 32 cycles
+   * - ``lpm_flow_ring_wrap``
+     - A key is taken into the last context of the ring
+     - ``kac_lpm_ctx``
+     - ``ctx_ring_wrap``
+     - every test
+   * - ``lpm_flow_all_done_stalled``
+     - Every context holds a finished lookup while ``res_ready_i`` is low
+     - ``kac_lpm_ctx``
+     - ``ctx_all_done_stalled``
+     - ``lpm_drain_stalled``
+   * - ``lpm_flow_stalled_all_complete``
+     - Eight keys are outstanding, a result is offered and not taken, and no key was accepted for 32 cycles
+     - ``kac_lpm_tb_cover``
+     - ``lpm_flow_stalled_all_complete``
      - ``lpm_backpressure``, ``lpm_drain_stalled``
-   * - ``lpm_root_write_at_key``
-     - A root write accepted in the cycle of a key acceptance
+   * - ``lpm_flow_reset_in_flight``
+     - Reset is asserted with keys outstanding
+     - ``kac_lpm_tb_cover``
+     - ``lpm_flow_reset_in_flight``
+     - ``lpm_reset_traffic``, ``lpm_reset_commit``
+
+.. list-table:: LPM update
+   :header-rows: 1
+   :widths: 24 30 14 16 16
+
+   * - Point
+     - Condition
+     - Unit
+     - Cover
+     - Hit by
+   * - ``lpm_update_commit_at_grant``
+     - A commit writes the word that is granted a read in the same cycle
+     - ``kac_lpm_walk``
+     - ``walk_commit_on_grant``
+     - ``lpm_update_mix``, ``lpm_update_long``
+   * - ``lpm_update_commit_at_data``
+     - A commit writes the word whose read data is returned in the same cycle
+     - ``kac_lpm_walk``
+     - ``walk_commit_on_data``
+     - ``lpm_update_mix``, ``lpm_update_long``
+   * - ``lpm_update_commit_at_step``
+     - A commit writes the word whose step is taken in the same cycle
+     - ``kac_lpm_walk``
+     - ``walk_commit_on_step``
+     - ``lpm_update_mix``, ``lpm_update_long``
+   * - ``lpm_update_root_write_at_key``
+     - A root write is accepted in the cycle of a key acceptance
+     - ``kac_lpm_tb_cover``
+     - ``lpm_update_root_write_at_key``
      - ``lpm_publish_root``
-   * - ``lpm_depth_returned``
-     - A result returned for each depth 0 to 7, the depth taken from the root writes seen at the port
-     - ``lpm_depths``
-   * - ``lpm_parity_result``, ``lpm_format_result``
-     - A result with each error flag
-     - ``lpm_parity``, ``lpm_format_kind``, ``lpm_format_ptr``
-   * - ``lpm_epoch_wrap``
-     - A ``COMMIT_EPOCH`` read lower than the one before
+   * - ``lpm_update_drain_moves_stalled``
+     - The drain epoch changes while a result waits with ``res_ready_i`` low
+     - ``kac_lpm_ctx``
+     - ``ctx_drain_moves_stalled``
+     - ``lpm_drain_stalled``
+   * - ``lpm_update_epoch_wrap``
+     - The commit epoch steps from FFFF to 0
+     - ``kac_lpm_reg``
+     - ``epoch_wrap``
      - ``lpm_epoch_wrap``
-   * - ``lpm_reset_in_flight``
-     - Reset asserted with keys outstanding
+   * - ``lpm_update_epoch_read_wrap``
+     - A ``COMMIT_EPOCH`` read returns less than the one before
+     - ``kac_lpm_tb_cover``
+     - ``lpm_update_epoch_read_wrap``
+     - ``lpm_epoch_wrap``
+
+.. list-table:: LPM walk
+   :header-rows: 1
+   :widths: 24 30 14 16 16
+
+   * - Point
+     - Condition
+     - Unit
+     - Cover
+     - Hit by
+   * - ``lpm_walk_depth_{0..7}``
+     - A result is returned for a key whose table has this depth, taken from the root writes seen at the port
+     - ``kac_lpm_tb_cover``
+     - ``g_depth[{0..7}].lpm_walk_depth_returned``
+     - ``lpm_depths``
+   * - ``lpm_walk_internal_branch_{0..7}``
+     - An internal node with good parity selects this branch
+     - ``kac_lpm_node``
+     - ``gen_branch_cover[{0..7}].node_cover_internal``
+     - ``lpm_endpoints``, ``lpm_random``
+   * - ``lpm_walk_leaf_branch_{0..7}``
+     - A leaf with good parity selects this branch
+     - ``kac_lpm_node``
+     - ``gen_branch_cover[{0..7}].node_cover_leaf``
+     - ``lpm_endpoints``, ``lpm_random``
+
+.. list-table:: LPM errors
+   :header-rows: 1
+   :widths: 24 30 14 16 16
+
+   * - Point
+     - Condition
+     - Unit
+     - Cover
+     - Hit by
+   * - ``lpm_err_slice_{0..7}``
+     - A node word is read with a parity error in this slice
+     - ``kac_lpm_node``
+     - ``gen_parity_cover[{0..7}].node_cover_slice``
+     - ``lpm_parity``, ``tb_kac_lpm_node``
+   * - ``lpm_err_kind_last``
+     - A word at the last level of its table is not a leaf
+     - ``kac_lpm_node``
+     - ``node_cover_kind_last``
+     - ``lpm_format_kind``, ``tb_kac_lpm_node``
+   * - ``lpm_err_kind_above``
+     - A word above the last level is not an internal node
+     - ``kac_lpm_node``
+     - ``node_cover_kind_above``
+     - ``lpm_format_kind``, ``tb_kac_lpm_node``
+   * - ``lpm_err_pointer_range``
+     - An internal node selects a child pointer at or above ``NodeWords``
+     - ``kac_lpm_node``
+     - ``node_cover_pointer_range``
+     - ``lpm_format_ptr``, ``tb_kac_lpm_node``
+   * - ``lpm_err_parity_over_format``
+     - A word with a parity error also has a wrong kind or pointer, and only parity is reported
+     - ``kac_lpm_node``
+     - ``node_cover_parity_wins``
+     - ``lpm_parity``, ``tb_kac_lpm_node``
+   * - ``lpm_err_parity_result``
+     - A result leaves with the parity flag
+     - ``kac_lpm_tb_cover``
+     - ``lpm_err_parity_result``
+     - ``lpm_parity``
+   * - ``lpm_err_format_result``
+     - A result leaves with the format flag
+     - ``kac_lpm_tb_cover``
+     - ``lpm_err_format_result``
+     - ``lpm_format_kind``, ``lpm_format_ptr``
+
+.. list-table:: LPM host
+   :header-rows: 1
+   :widths: 24 30 14 16 16
+
+   * - Point
+     - Condition
+     - Unit
+     - Cover
+     - Hit by
+   * - ``lpm_host_commit_range``
+     - A ``COMMIT`` write with an address at or above ``NodeWords``
+     - ``kac_lpm_reg``
+     - ``error_commit_range``
+     - ``lpm_format_ptr``
+   * - ``lpm_host_root_range``
+     - A root write with a pointer at or above ``NodeWords``
+     - ``kac_lpm_reg``
+     - ``error_root_range``
+     - ``lpm_format_ptr``
+   * - ``lpm_host_unaligned_write``
+     - A write to an unaligned address
+     - ``kac_lpm_reg``
+     - ``error_unaligned_write``
+     - ``lpm_regs``
+   * - ``lpm_host_unmapped_write``
+     - A write to an aligned address that holds no register
+     - ``kac_lpm_reg``
+     - ``error_unmapped_write``
+     - ``lpm_regs``
+   * - ``lpm_host_unaligned_read``
+     - A read from an unaligned address
+     - ``kac_lpm_reg``
+     - ``error_unaligned_read``
+     - ``lpm_regs``
+   * - ``lpm_host_unmapped_read``
+     - A read from an aligned address that holds no register
+     - ``kac_lpm_reg``
+     - ``error_unmapped_read``
+     - ``lpm_regs``
+   * - ``lpm_host_read_write_together``
+     - A read and a write are accepted in the same cycle
+     - ``kac_lpm_reg``
+     - ``host_read_write_together``
      - ``lpm_reset_traffic``
+   * - ``lpm_host_read_at_commit``
+     - A read is accepted in the cycle of a commit
+     - ``kac_lpm_reg``
+     - ``host_read_during_commit``
+     - none
+   * - ``lpm_host_write_held``
+     - A write is offered while the previous write still waits for its response
+     - ``kac_axil_slave``
+     - ``axi_write_held``
+     - none
+
+No test reaches ``lpm_host_read_at_commit`` or ``lpm_host_write_held`` yet. The host thread of the testbench makes one access at a time and waits for its response, so it never offers a read or a second write in the cycle after a ``COMMIT`` write is accepted, and ``make coverage`` fails on both points until a test does.
+
+The other covers of the engine (``ctx_ring_full``, ``ctx_depth_zero_key``, ``walk_all_walking``, ``walk_ram_busy``, ``walk_depth_done`` for depths 1 to 7, ``host_commit``, ``host_root_write``, ``host_last_stage_write`` and ``axi_read_write_together``) are counted as a total and must be hit as well.
+
+``kac_lpm_tb_cover`` also counts some of its points, and the following tests fail when their point was never hit.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 70
+
+   * - Test
+     - Points
+   * - ``lpm_backpressure``
+     - ``lpm_flow_stalled_all_complete``
+   * - ``lpm_drain_stalled``
+     - ``lpm_flow_ring_full``, ``lpm_flow_stalled_all_complete``
+   * - ``lpm_publish_root``
+     - ``lpm_update_root_write_at_key``
+   * - ``lpm_epoch_wrap``
+     - ``lpm_update_epoch_read_wrap``
+   * - ``lpm_reset_traffic``
+     - ``lpm_flow_reset_in_flight``
+   * - ``lpm_depths``
+     - ``lpm_walk_depth_0`` to ``lpm_walk_depth_7``
+   * - ``lpm_parity``
+     - ``lpm_err_parity_result``
+   * - ``lpm_format_kind``, ``lpm_format_ptr``
+     - ``lpm_err_format_result``
 
 Running a test
 --------------

@@ -11,9 +11,16 @@ UNITS = ("kac_reg", "kac_keyq", "kac_hash", "kac_bloom", "kac_root",
          "kac_walk", "kac_match", "kac_rob")
 GROUPS = (("fe", "front end"), ("walk", "walk"), ("err", "errors"),
           ("host", "host"), ("flow", "flow control"))
-PLAN = os.path.join(os.path.dirname(os.path.abspath(__file__)), "..", "..",
-                    "doc", "verification_plan.rst")
+DOC = os.path.join(os.path.dirname(os.path.abspath(__file__)), "..", "..", "doc")
+PLAN = os.path.join(DOC, "verification_plan.rst")
 COVER_PATHS = ("rtl/", "dv/tb/")
+
+# LPM engine runs, told apart by the top module of their hierarchy
+LPM_TOP = re.compile(r"(tb_)?kac_lpm_")
+LPM_UNITS = ("kac_lpm_reg", "kac_lpm_ctx", "kac_lpm_walk", "kac_lpm_node")
+LPM_GROUPS = (("lpm_flow", "flow control"), ("lpm_update", "update"), ("lpm_walk", "walk"),
+              ("lpm_err", "errors"), ("lpm_host", "host"))
+LPM_PLAN = os.path.join(DOC, "lpm_verification_plan.rst")
 
 
 def unit_of(path):
@@ -24,26 +31,38 @@ def unit_of(path):
     return max(owners, key=len) if owners else name
 
 
-def group_of(name):
-    for prefix, _ in GROUPS:
+def lpm_unit_of(path):
+    name = os.path.splitext(os.path.basename(path))[0]
+    return "kac_lpm_reg" if name == "kac_axil_slave" else name
+
+
+def group_of(name, groups=GROUPS):
+    for prefix, _ in groups:
         if name.startswith(prefix + "_"):
             return prefix
     return None
 
 
-def read_plan():
-    """Planned cover names, and the names listed as not hit with their reasons."""
-    with open(PLAN, encoding="utf-8") as plan:
+def plan_tables(path):
+    """Title and rows of each table in the Cover points section of a plan."""
+    with open(path, encoding="utf-8") as plan:
         text = plan.read()
     section = re.search(r"^Cover points\n-+\n(.*?)(?=^\S[^\n]*\n[-=~]+\n|\Z)", text,
                         re.M | re.S)
     if not section:
-        sys.exit(f"FAIL coverage: no Cover points section in {PLAN}")
-    planned, excluded = [], {}
+        sys.exit(f"FAIL coverage: no Cover points section in {path}")
     for table in re.split(r"^\.\. list-table::", section.group(1), flags=re.M)[1:]:
         title = table.splitlines()[0].strip()
-        for row in re.split(r"^   \* - ", table, flags=re.M)[1:]:
-            cells = [cell.strip() for cell in re.split(r"^     - ", row, flags=re.M)]
+        rows = [[cell.split("\n\n")[0].strip() for cell in re.split(r"^     - ", row, flags=re.M)]
+                for row in re.split(r"^   \* - ", table, flags=re.M)[1:]]
+        yield title, rows
+
+
+def read_plan():
+    """Planned cover names, and the names listed as not hit with their reasons."""
+    planned, excluded = [], {}
+    for title, rows in plan_tables(PLAN):
+        for cells in rows:
             match = re.fullmatch(r"``(\w+)``", cells[0])
             if not match or not group_of(match.group(1)):
                 continue
@@ -54,46 +73,50 @@ def read_plan():
     return planned, excluded
 
 
-def main():
-    if len(sys.argv) != 2:
-        sys.exit("usage: report.py <merged coverage.dat>")
+def expand(cell):
+    """Literals of a plan cell, a range such as {0..7} giving one per value."""
+    match = re.fullmatch(r"``([\w.\[\]]*?)(?:\{(\d+)\.\.(\d+)\}([\w.\[\]]*))?``", cell)
+    if not match:
+        return None
+    head, first, last, tail = match.groups()
+    if first is None:
+        return [head]
+    return [f"{head}{value}{tail}" for value in range(int(first), int(last) + 1)]
 
-    # Collect points, a point being covered when any instance of it is hit
-    points = collections.defaultdict(int)
-    covers = {}
-    pattern = re.compile(r"^C '(.*)' (\d+)$")
-    with open(sys.argv[1], encoding="latin-1") as dat:
-        for line in dat:
-            match = pattern.match(line.rstrip("\n"))
-            if not match:
-                continue
-            fields = dict(item.split("\x02", 1)
-                          for item in match.group(1).split("\x01")[1:])
-            path = fields.get("f", "")
-            kind = fields.get("page", "").split("/")[0].replace("v_", "")
-            count = int(match.group(2))
-            if kind == "user":
-                if not any(root in path for root in COVER_PATHS):
-                    continue
-                name = fields.get("h", "").split(".")[-1]
-                start = min(path.find(root) for root in COVER_PATHS if root in path)
-                hits, _ = covers.get(name, (0, ""))
-                covers[name] = (max(hits, count), f"{path[start:]}:{fields.get('l')}")
-                continue
-            if "rtl/" not in path:
-                continue
-            key = (unit_of(path), kind, path, fields.get("l"),
-                   fields.get("n"), fields.get("o", ""))
-            points[key] = max(points[key], count)
-    if not points:
-        print("FAIL coverage: no RTL coverage points found")
-        sys.exit(1)
 
-    # Line and branch figures per unit
+def read_lpm_plan():
+    """LPM points with the unit and cover that count each, and those listed as not hit."""
+    planned, excluded = {}, {}
+    for title, rows in plan_tables(LPM_PLAN):
+        for cells in rows:
+            names = expand(cells[0])
+            if not names or not group_of(names[0], LPM_GROUPS) or len(cells) < 4:
+                continue
+            units, covers = expand(cells[2]), expand(cells[3])
+            if not units or not covers or len(covers) not in (1, len(names)):
+                sys.exit(f"FAIL coverage: bad unit or cover for {cells[0]} in {LPM_PLAN}")
+            covers = covers * len(names) if len(covers) == 1 else covers
+            for name, cover in zip(names, covers):
+                if title.lower().startswith("not hit"):
+                    excluded[name] = " ".join(cells[-1].split())
+                planned[name] = (units[0], cover)
+    return planned, excluded
+
+
+def lpm_cover_of(hier):
+    """Cover name in its unit, with the generate scope that indexes it."""
+    parts = hier.replace("__BRA__", "[").replace("__KET__", "]").replace("__DOT__", ".").split(".")
+    if len(parts) > 1 and parts[-2].endswith("]"):
+        return ".".join(parts[-2:])
+    return parts[-1]
+
+
+def unit_table(points, unit_of_path):
+    """Print lines and branches per unit and return whether one is below target."""
     totals = collections.defaultdict(lambda: [0, 0])
-    for (unit, kind, _, _, _, _), count in points.items():
-        totals[(unit, kind)][0] += 1
-        totals[(unit, kind)][1] += count > 0
+    for (path, kind, _, _, _), count in points.items():
+        totals[(unit_of_path(path), kind)][0] += 1
+        totals[(unit_of_path(path), kind)][1] += count > 0
     failed = False
     print(f"{'unit':12} {'lines':>16} {'branches':>16}")
     for unit in sorted({unit for unit, _ in totals}):
@@ -105,6 +128,100 @@ def main():
             if percent < TARGET:
                 failed = True
         print(" ".join(row))
+    return failed
+
+
+def lpm_report(points, covers):
+    """Print the LPM figures and return whether one is below target, and the problems."""
+    print()
+    print("LPM engine")
+    failed = unit_table(points, lpm_unit_of)
+    units = {lpm_unit_of(path) for path, _, _, _, _ in points}
+    problems = [f"no coverage of LPM unit {unit}" for unit in LPM_UNITS if unit not in units]
+
+    # Cover points of the plan, per group
+    planned, excluded = read_lpm_plan()
+    print()
+    print(f"{'group':14} {'planned':>8} {'hit':>5} {'not hit, listed':>16} {'missed':>7}")
+    for prefix, label in LPM_GROUPS:
+        names = [name for name in planned if group_of(name, LPM_GROUPS) == prefix]
+        hit = [name for name in names if covers.get(planned[name], (0, ""))[0] > 0]
+        listed = [name for name in names if name not in hit and name in excluded]
+        missed = len(names) - len(hit) - len(listed)
+        print(f"{label:14} {len(names):8} {len(hit):5} {len(listed):16} {missed:7}")
+    for name, (unit, cover) in planned.items():
+        hits, place = covers.get((unit, cover), (None, ""))
+        if hits is None:
+            problems.append(f"cover point not compiled: {name} ({unit} {cover})")
+        elif hits == 0 and name in excluded:
+            print(f"listed exclusion: {name} ({place}), {excluded[name]}")
+        elif hits == 0:
+            problems.append(f"cover point never hit: {name} ({place})")
+        elif name in excluded:
+            print(f"note: {name} is listed as not hit, but was hit")
+
+    # Every other cover of the engine must be hit
+    counted = set(planned.values())
+    for (unit, cover), (hits, place) in sorted(covers.items()):
+        if (unit, cover) in counted:
+            continue
+        if group_of(cover.split(".")[-1], LPM_GROUPS):
+            problems.append(f"cover point not in the plan: {unit} {cover} ({place})")
+        elif hits == 0:
+            problems.append(f"cover point never hit: {unit} {cover} ({place})")
+    others = [key for key in covers if key not in counted]
+    print(f"other cover points hit: {sum(covers[key][0] > 0 for key in others)}/{len(others)}")
+    return failed, problems
+
+
+def main():
+    if len(sys.argv) != 2:
+        sys.exit("usage: report.py <merged coverage.dat>")
+
+    # Collect points, a point being covered when any instance of it is hit
+    points = collections.defaultdict(int)
+    covers = {}
+    lpm_points = collections.defaultdict(int)
+    lpm_covers = {}
+    pattern = re.compile(r"^C '(.*)' (\d+)$")
+    with open(sys.argv[1], encoding="latin-1") as dat:
+        for line in dat:
+            match = pattern.match(line.rstrip("\n"))
+            if not match:
+                continue
+            fields = dict(item.split("\x02", 1)
+                          for item in match.group(1).split("\x01")[1:])
+            path = fields.get("f", "")
+            kind = fields.get("page", "").split("/")[0].replace("v_", "")
+            count = int(match.group(2))
+            hier = fields.get("h", "")
+            lpm = bool(LPM_TOP.match(hier))
+            if kind == "user":
+                if not any(root in path for root in COVER_PATHS):
+                    continue
+                start = min(path.find(root) for root in COVER_PATHS if root in path)
+                place = f"{path[start:]}:{fields.get('l')}"
+                if lpm:
+                    key = (os.path.splitext(os.path.basename(path))[0], lpm_cover_of(hier))
+                    hits, _ = lpm_covers.get(key, (0, ""))
+                    lpm_covers[key] = (max(hits, count), place)
+                    continue
+                name = hier.split(".")[-1]
+                hits, _ = covers.get(name, (0, ""))
+                covers[name] = (max(hits, count), place)
+                continue
+            if "rtl/" not in path:
+                continue
+            key = (path, kind, fields.get("l"), fields.get("n"), fields.get("o", ""))
+            target = lpm_points if lpm else points
+            target[key] = max(target[key], count)
+    if not points or not lpm_points:
+        print("FAIL coverage: no RTL coverage points found for the "
+              f"{'classifier' if not points else 'LPM engine'}")
+        sys.exit(1)
+
+    # Line and branch figures per unit
+    failed = unit_table(points, unit_of)
 
     # Cover points of the plan, per group
     planned, excluded = read_plan()
@@ -137,6 +254,11 @@ def main():
             problems.append(f"cover point never hit: {name} ({place})")
     others = sorted(name for name in covers if not group_of(name))
     print(f"other cover points hit: {sum(covers[name][0] > 0 for name in others)}/{len(others)}")
+
+    # LPM engine
+    lpm_failed, lpm_problems = lpm_report(lpm_points, lpm_covers)
+    failed = failed or lpm_failed
+    problems += lpm_problems
 
     for problem in problems:
         print(problem)

@@ -150,21 +150,21 @@ module kac_lpm_tb_cover
   end
 
   // Flow control
-  `KAC_COVER(lpm_ring_full, outstanding_q == LpmCtx)
+  `KAC_COVER(lpm_flow_ring_full, outstanding_q == LpmCtx)
   `KAC_COVER(
-      lpm_stalled_all_complete,
+      lpm_flow_stalled_all_complete,
       outstanding_q == LpmCtx && res_valid_i && !res_ready_i && since_key_q >= WalkDoneCycles)
 
   // Host meetings
-  `KAC_COVER(lpm_root_write_at_key, root_write && key_fire)
-  `KAC_COVER(lpm_epoch_wrap, epoch_wrap)
-  `KAC_COVER(lpm_reset_in_flight, after_reset_q && in_flight_at_reset)
+  `KAC_COVER(lpm_update_root_write_at_key, root_write && key_fire)
+  `KAC_COVER(lpm_update_epoch_read_wrap, epoch_wrap)
+  `KAC_COVER(lpm_flow_reset_in_flight, after_reset_q && in_flight_at_reset)
 
   // Results
-  `KAC_COVER(lpm_parity_result, res_fire && res_error_i[LpmErrParityBit])
-  `KAC_COVER(lpm_format_result, res_fire && res_error_i[LpmErrFormatBit])
+  `KAC_COVER(lpm_err_parity_result, res_fire && res_error_i[LpmErrParityBit])
+  `KAC_COVER(lpm_err_format_result, res_fire && res_error_i[LpmErrFormatBit])
   for (genvar d = 0; d <= MaxDepth; d++) begin : g_depth
-    `KAC_COVER(lpm_depth_returned, res_fire && depth_known && head_depth == DepthW'(d))
+    `KAC_COVER(lpm_walk_depth_returned, res_fire && depth_known && head_depth == DepthW'(d))
   end
 
 endmodule
