@@ -145,6 +145,55 @@ module kac_axil_master #(
     writes_done++;
   endtask
 
+  // Offer a second write in the cycle after the first is accepted, before its response, as
+  // AXI allows. Both responses are returned, or X when reset cuts the pair off.
+  task automatic write_pair(input logic [AddrW-1:0] addr_first,
+                            input logic [DataW-1:0] data_first,
+                            input logic [AddrW-1:0] addr_second,
+                            input logic [DataW-1:0] data_second, output logic [1:0] resp_first,
+                            output logic [1:0] resp_second);
+    int accepted, responses;
+    resp_first  = 'x;
+    resp_second = 'x;
+    awaddr_q <= addr_first;
+    wdata_q  <= data_first;
+    awprot_q <= 3'($urandom);
+    wstrb_q  <= 4'($urandom);
+    awvalid_q <= 1'b1;
+    wvalid_q <= 1'b1;
+    bready_q <= 1'b1;
+    accepted = 0;
+    responses = 0;
+
+    // Keep address and data valid until both writes are taken, and take each response at once
+    while (responses < 2) begin
+      @(posedge clk_i);
+      if (!rst_ni) begin
+        drop_outputs();
+        return;
+      end
+      if (bvalid_i && bready_q) begin
+        if (responses == 0) resp_first = bresp_i;
+        else resp_second = bresp_i;
+        responses++;
+        writes_done++;
+      end
+      if (awvalid_q && awready_i) begin
+        accepted++;
+        if (accepted == 1) begin
+          awaddr_q <= addr_second;
+          wdata_q  <= data_second;
+        end else begin
+          awvalid_q <= 1'b0;
+          wvalid_q  <= 1'b0;
+        end
+      end
+    end
+    awvalid_q <= 1'b0;
+    wvalid_q  <= 1'b0;
+    bready_q  <= 1'b0;
+  endtask
+
   // Read with random valid delay and data stalls
   task automatic read(input logic [AddrW-1:0] addr, output logic [DataW-1:0] data,
                       output logic [1:0] resp);

@@ -59,6 +59,8 @@
     logic [LpmAxiAddrW-1:0] read_only[9];
     logic [LpmAxiAddrW-1:0] unmapped[$];
     int epoch;
+    int saved_delay;
+    logic [1:0] resp_first, resp_second;
     bit cut;
 
     // Reset values
@@ -174,6 +176,34 @@
       host_write(LpmRegCommit, 32'h7FF, LpmRespSlverr, cut);
       check_epoch();
     end
+
+    // A read accepted in each cycle around a commit's memory write
+    $display("[%0d] reads meeting commits", cycle);
+    saved_delay = u_axi.max_delay;
+    u_axi.max_delay = 0;
+    for (int offset = 0; offset < 4; offset++) begin
+      fork
+        write_ok(LpmRegCommit, 32'(NodeWords - 1));
+        begin
+          repeat (offset) @(posedge clk);
+          read_expect(LpmRegId, LpmIdValue);
+        end
+      join
+      check_epoch();
+    end
+
+    // A staging write offered before the commit's response, which waits for it
+    $display("[%0d] write offered during a commit", cycle);
+    u_axi.write_pair(LpmRegCommit, 32'(NodeWords - 2), stage_reg(0), 32'h5A5A_0F0F, resp_first,
+                     resp_second);
+    if (resp_first !== LpmRespOkay || resp_second !== LpmRespOkay)
+      fail($sformatf("write pair: responses %0d and %0d", resp_first, resp_second));
+    epoch_model = (epoch_model + 1) % 65536;
+    stage_known[0] = 1'b0;
+    check_epoch();
+    read_expect(stage_reg(0), 32'h5A5A_0F0F);
+    u_axi.max_delay = saved_delay;
+
     epoch = epoch_model;
     $display("[%0d] commit epoch %04h after %0d accepted writes", cycle, epoch, epoch);
 

@@ -51,6 +51,7 @@
     logic [AxiAddrW-1:0] unmapped[$];
     logic [AxiAddrW-1:0] read_only[$];
     logic [AxiDataW-1:0] stage[StageWords];
+    logic [1:0] resp_first, resp_second;
     int epoch;
     epoch = 0;
 
@@ -154,6 +155,16 @@
     expect_reg(RegCommit, '0);
     expect_reg(RegStage0, 32'h1234_5678);
     expect_reg(RegDrainEpoch, AxiDataW'(epoch));
+
+    // A staging write offered before a commit's response waits for it
+    $display("[%0d] regs: write offered during a commit", cycle);
+    u_axi.u_master.write_pair(RegCommit, {14'h0, CommitFilter, 16'd5}, RegStage0, 32'h8765_4321,
+                              resp_first, resp_second);
+    if (resp_first !== AxiRespOkay || resp_second !== AxiRespOkay)
+      fail($sformatf("write pair: responses %0d and %0d", resp_first, resp_second));
+    epoch++;
+    expect_epoch(epoch);
+    expect_reg(RegStage0, 32'h8765_4321);
 
     // Reset clears it all, then the case runs with counters checked at the end
     $display("[%0d] regs: reset and case traffic", cycle);
