@@ -398,7 +398,7 @@ The LPM builds count coverage per instance, so each pass of a generate loop is a
      - ``axi_write_held``
      - none
 
-No test reaches ``lpm_host_read_at_commit`` or ``lpm_host_write_held`` yet. The host thread of the testbench makes one access at a time and waits for its response, so it never offers a read or a second write in the cycle after a ``COMMIT`` write is accepted, and ``make coverage`` fails on both points until a test does.
+``lpm_regs`` reaches ``lpm_host_read_at_commit`` by starting a read zero to three cycles after each of four ``COMMIT`` writes, and ``lpm_host_write_held`` by offering a staging write in the cycle after a ``COMMIT`` write is accepted, before its response. The classifier's ``regs`` test does the same for its own commit.
 
 The other covers of the engine (``ctx_ring_full``, ``ctx_depth_zero_key``, ``walk_all_walking``, ``walk_ram_busy``, ``walk_depth_done`` for depths 1 to 7, ``host_commit``, ``host_root_write``, ``host_last_stage_write`` and ``axi_read_write_together``) are counted as a total and must be hit as well.
 
