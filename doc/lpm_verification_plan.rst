@@ -427,6 +427,32 @@ The other covers of the engine (``ctx_ring_full``, ``ctx_depth_zero_key``, ``wal
    * - ``lpm_format_kind``, ``lpm_format_ptr``
      - ``lpm_err_format_result``
 
+Proofs
+------
+
+``make formal`` runs two SymbiYosys proofs of the engine by k-induction with the bitwuzla engine, each with a cover task. Each property is also a concurrent assertion of the unit that runs in every simulation.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 18 22 60
+
+   * - Proof
+     - Size
+     - Properties
+   * - ``kac_lpm_ctx``
+     - Eight contexts, the full unit
+     - Every admitted key leaves exactly once, in admission order, with its own tag, result and flags. ``key_ready_o`` is high exactly when a context is free, and the result bus holds until the handshake. The drain epoch is the admission epoch of the oldest walking context, or the commit epoch when none walks. The walk is a free input, except that a walk ends within 106 cycles, which the walk proof shows
+   * - ``kac_lpm_walk``
+     - Eight contexts, four node words
+     - Every started walk ends exactly once after exactly its depth in reads, with the last read flagged. At most one memory access is granted a cycle, never with a commit, and always to the ready context nearest the head. A walk of depth D that starts while older walks still owe G reads ends within (9D + 3G + 1) / 2 cycles, at most 105. The compare stage is modelled by assumptions on its step timing, and commits come at most once in three cycles
+
+The cover tasks reach a full ring, a ring wrap, every context done with the result bus stalled, a commit in the cycle a read of the same word would be granted, and a depth-7 walk that waited on a commit and on an older walk.
+
+Gate level
+----------
+
+``make gate-lpm-test`` runs ``lpm_depths`` on the full-size netlist of ``make synth`` in Verilator with the ASAP7 cell models and the project's macro models. ``make gate-lpm-reset`` starts the same netlist from unknown state in Icarus and checks that every control output is known, and low during reset, and that a key and host accesses in the first cycle after each of two resets are handled. Neither runs in CI.
+
 Running a test
 --------------
 
