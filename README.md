@@ -1,6 +1,8 @@
 # Kerry-ACL
 
-Kerry-ACL is an algorithmic five-tuple packet classifier written in SystemVerilog. It holds up to 4,096 IPv4 rules or 2,048 IPv6 rules, in any mix across eight run-time tables, and returns for each key the highest-priority matching rule with its 16-bit action. It uses no TCAM. An all-length Bloom filter holds every distinct source prefix, and each positive filter probe leads through a root table to a rule-priority trie built on destination prefixes, whose every node holds a complete rule.
+Kerry-ACL holds two blocks for one 25 Gb/s port, written in SystemVerilog: the packet classifier `kac_top`, released as 1.0, and its companion, the IPv6 longest-prefix-match engine `kac_lpm_top`, which is complete at its top level and not yet released (see [LPM engine](#lpm-engine)).
+
+The classifier is an algorithmic five-tuple packet classifier. It holds up to 4,096 IPv4 rules or 2,048 IPv6 rules, in any mix across eight run-time tables, and returns for each key the highest-priority matching rule with its 16-bit action. It uses no TCAM. An all-length Bloom filter holds every distinct source prefix, and each positive filter probe leads through a root table to a rule-priority trie built on destination prefixes, whose every node holds a complete rule.
 
 ```
               +----------+   +----------+   +-----------+   +----------+   +----------+
@@ -31,18 +33,18 @@ The ports, registers, table layouts, search order and update rules are specified
 
 | Folder | Contents |
 |---|---|
-| `rtl/` | RTL, file list `rtl/kac.f`, package `kac_pkg`, top level `kac_top` |
-| `dv/tb/` | Top-level testbench, reference model, tests and the cover points seen at the ports |
-| `dv/unit/` | Unit testbenches of kac_hash, kac_bloom, kac_rob and kac_walk with kac_match |
-| `dv/scripts/` | Table builder, rule-set generator, search model, CRC vectors |
+| `rtl/` | RTL. Classifier: file list `rtl/kac.f`, package `kac_pkg`, top level `kac_top`. LPM engine: `rtl/kac_lpm.f`, `kac_lpm_pkg`, `kac_lpm_top`. Shared: the RAM, register-file and clock-gate wrappers, the AXI4-Lite slave `kac_axil_slave` and the assertion macros |
+| `dv/tb/` | Top-level testbenches of both blocks (`kac_tb`, `kac_lpm_tb`), their reference models, tests and the cover points seen at the ports, and the shared AXI4-Lite master `kac_axil_master` |
+| `dv/unit/` | Unit testbenches of kac_hash, kac_bloom, kac_rob, kac_walk with kac_match, and kac_lpm_node |
+| `dv/scripts/` | Classifier: table builder, rule-set generator, search model, CRC vectors. LPM engine: table builder, prefix generator and case writer (`kac_lpm_*.py`) |
 | `dv/tests/cases/` | Test inputs written by the project: the reference document's example rule set and the CRC vectors with their generator's name |
-| `dv/formal/` | SymbiYosys proofs of kac_rob and kac_walk |
+| `dv/formal/` | SymbiYosys proofs of kac_rob, kac_walk, kac_lpm_ctx and kac_lpm_walk |
 | `dv/mutants/` | Mutant table and scripts |
 | `dv/coverage/` | Coverage exclusions and the report that checks the test plan's cover points |
 | `dv/gate/` | Reset check of the synthesized netlist from unknown state, and cell models for the netlist in Verilator |
 | `syn/` | Flow configuration, SDC, lint waivers, macro models, layout report |
-| `sw/` | C register header |
-| `doc/` | Specification, microarchitecture, verification plan, design review |
+| `sw/` | C register headers `kac_regs.h` and `kac_lpm_regs.h` |
+| `doc/` | Specification, microarchitecture and verification plan of each block, and the design review |
 
 ## Build and test
 
@@ -56,17 +58,18 @@ which runs `make lint`, `make test`, `make elab`, `make coverage`, `make formal`
 
 | Target | What it does |
 |---|---|
-| `make lint` | Verilator `-Wall` and slang on the simulation build and the macro build, and the testbenches. Waivers and their reasons are in `syn/lint_waivers.vlt` |
-| `make test` | Generates the test cases, builds and runs every unit testbench and every top-level test with assertions on and random initial state, and prints the performance figures. A performance test fails when it misses its target |
-| `make elab` | Yosys reads the whole design and fails on an unintended latch, a combinational loop, or an undriven or multiply driven net |
+| `make lint` | Verilator `-Wall` and slang on the simulation build and the macro build of each block, and the testbenches. Waivers and their reasons are in `syn/lint_waivers.vlt` |
+| `make test` | Generates the test cases of both blocks, builds and runs every unit testbench and every top-level test of both blocks with assertions on and random initial state, and prints the performance figures. A performance test fails when it misses its target |
+| `make elab` | Yosys reads each block whole, in its simulation and macro builds, and fails on an unintended latch, a combinational loop, or an undriven or multiply driven net |
 | `make coverage` | Line and branch coverage per unit, and every cover point of the test plan, counted per group |
-| `make formal` | SymbiYosys proofs of kac_rob and kac_walk, each with a cover task |
+| `make formal` | SymbiYosys proofs of kac_rob, kac_walk, kac_lpm_ctx and kac_lpm_walk, each with a cover task |
 | `make mutants` | Runs the mutant table of `dv/mutants/mutants.tsv` |
-| `make synth` | Full-size synthesis on ASAP7 with cell counts per unit and slow-corner timing |
-| `make pnr` | Layout of each unit with node memory reduced to 512 words, and the sign-off table. Not part of CI |
+| `make synth` | Full-size synthesis of both blocks on ASAP7 with cell counts per unit and slow-corner timing |
+| `make pnr` | Layout of each classifier unit with node memory reduced to 512 words, and of the LPM engine whole with 512 node words, and the sign-off table. Not part of CI |
 | `make gate-test` | `example13` on the netlist of `make synth` with the ASAP7 cell models and the project's macro models. Not part of CI |
 | `make gate-reset` | The same netlist started from unknown state in Icarus, checking that every control output is known after reset. Not part of CI |
-| `make run-<test>` | Runs one test |
+| `make gate-lpm-test`, `make gate-lpm-reset` | The same two checks on the LPM engine's netlist, with `lpm_depths` as the test. `make gate` runs all four. Not part of CI |
+| `make run-<test>` | Runs one test, for example `make run-example13` or `make run-lpm_depths` |
 
 `make test` ends with a line `N passed, M failed`. Tests listed in `dv/known_issues.txt` still run and count, but do not fail the target.
 
@@ -117,6 +120,50 @@ Slack is worst / total in ps. Cells exclude fillers and tap cells. The units wer
 
 kac_walk took four layouts. At 40% core utilization global routing was still iterating after 85 minutes and was stopped. At 30% it ended with 5,756 overflowing edges, in a 20 um strip along the left edge of the core where the pin placer had put 1,058 of the unit's 2,600 ports beside a node RAM and two register files. With the pins at least four tracks apart the ports spread over the four sides and the overflow fell to 268 edges. The fourth layout added a 10 um macro halo and routed clean. Those settings are the kac_walk floorplan in `syn/config.mk`. The layouts were run on the RTL at the start of this release. `make synth` on the final RTL gives the same cell count for every unit, because the later changes are assertions, cover points and simulation models.
 
+## LPM engine
+
+The LPM engine returns, for a 128-bit IPv6 destination address and a table ID, the 16-bit next hop of the longest stored prefix that covers the address. It holds eight run-time tables, one per VRF, in one node memory of 2,048 words of 1,044 bits. The prefixes of a table cut the address space into intervals, and each table is a B+tree of the interval boundaries with a fan-out of eight and up to seven levels, so a lookup reads exactly one node per level whatever the prefix lengths. Eight lookups are in flight, one per context, and results leave in key order from the context ring.
+
+```
+ key bus ----> kac_lpm_ctx ---start---> kac_lpm_walk <---read/step---> kac_lpm_node
+               8 contexts               node memory                    parity, 7 x 128-bit
+               key store                commit-first arbiter           compares, branch,
+               ring order               pointer and level              format, select
+ result bus <- kac_lpm_ctx <---done-------'
+ AXI4-Lite ---> kac_lpm_reg (kac_axil_slave): root registers, staged node word, commit, epochs, counters
+```
+
+Features:
+
+- Key bus (table ID, 8-bit tag, 128-bit address) and result bus (tag, hit, next hop, parity and format flags) with valid/ready handshakes. Results leave in key order, and lookups finish their node reads while the result bus is stalled.
+- A 32-bit root register per table (depth 0 to 7, root pointer, default next hop) that publishes a table in one write. A depth-0 table returns its default next hop without a read.
+- One node read per cycle with a three-cycle dependent read loop, so a lookup at depth D costs D cycles of the node memory.
+- Hitless update: node words are staged in 33 registers and committed one at a time, published with a root write or with a commit that rewrites one live node, and reclaimed once the drain epoch shows that every lookup that could read them has finished its reads. The drain epoch is not held back by results waiting on the result bus.
+- Parity over eight fixed slices of every node word, and format checks of the node kind against the level and, in builds with a smaller node memory, of the child pointer range. Either error returns the default next hop with its flag. Counters of lookups, hits, parity errors and format errors.
+- `VERSION` reads 0x00010100, the release in which the engine will first appear.
+
+The ports, registers, node word, search rule and update rules are specified in [doc/lpm_interface.rst](doc/lpm_interface.rst). The units are described in [doc/lpm_microarchitecture.rst](doc/lpm_microarchitecture.rst) and the tests in [doc/lpm_verification_plan.rst](doc/lpm_verification_plan.rst). The findings of the plan's review are rows L1 to L5 of [doc/design_review.rst](doc/design_review.rst). Software sees the engine through [sw/kac_lpm_regs.h](sw/kac_lpm_regs.h).
+
+The LPM engine's tests are written from its specification. A Python table builder (`dv/scripts/kac_lpm_tables.py`) turns prefix lists from a generator with fixed seeds into node words, bulk-loaded trees with full leaves and copy-on-write update sequences, with leaf splits and the sibling repack that keeps 4,096 prefixes within 2,048 words. It checks every case with its own walk of the encoded words against a longest-prefix search before the testbench sees it. The testbench loads each case through the host port and checks every result against an SV reference model that searches the table's prefix list linearly, accepting the old or the new table for lookups that overlap a publish.
+
+### Measured results
+
+Each figure was measured by the make target named beside it on the full-size engine (2,048 node words) unless it says otherwise. Targets are those of the LPM engine's plan.
+
+| Figure | Target | Measured | Make target |
+|---|---|---|---|
+| Throughput, 20,000 lookups on a generated set of 4,096 prefixes in one table at its own depth (5), half the keys inside a prefix, no back-pressure | at most 8.6 cycles per lookup | 5.00 | `make test` (`lpm_throughput`) |
+| Throughput, the same with a table built at depth 7 | at most 8.6 cycles per lookup | 7.00 | `make test` (`lpm_throughput_d7`) |
+| Latency on an idle engine at depth 7, key acceptance to result valid, 20,000 keys one at a time | at most 32 cycles | 22 | `make test` (`lpm_latency_d7`) |
+| SRAM bits per prefix at 4,096 prefixes (2,048 words of 1,044 bits) | at most 544 | 522 by array size, 526.5 in the 27 fakeram7_2048x39 macros | array size of `rtl/kac_lpm_pkg.sv`, macros of `make synth` |
+| Node words used by 4,096 prefixes | at most 2,048 | 1,164 in one table (depth 5), 1,188 over eight tables (depth 4 each) | `make test` (`lpm_full_one`, `lpm_full_eight`) |
+| Words and depth through 1,500 random updates with 151 repacks at 4,080 to 4,096 prefixes under traffic | at most 2,048 words, depth at most 7 | 1,888 to 1,891 words after every update, 1,900 at the peak, depth 5 | `make test` (`lpm_update_long`) |
+| Standard cells outside macros, full size | fewer than 20,000 | 16,336 | `make synth` |
+| Setup slack at the slow corner (WC), 320 MHz, synthesized netlist with ideal clocks | not negative | +1,170 ps worst | `make synth` |
+| Tests | all pass, and every figure meets its target | 27 of 27 top-level tests and `tb_kac_lpm_node` pass | `make test` |
+
+Cells per unit from `make synth`: kac_lpm_ctx 5,771, kac_lpm_node 4,692, kac_lpm_reg 4,687 (with kac_axil_slave) and kac_lpm_walk 1,186, with the node memory in 27 fakeram7_2048x39 macros. The worst synthesized path runs from the head index of the context ring through the arbiter to the address pins of the 27 node-memory macros, driven by one gate before placement.
+
 ## Known issues
 
 Each line is a missed target, a check not yet run, or a weakness that is known. The failing tests are listed in `dv/known_issues.txt`.
@@ -131,3 +178,7 @@ Each line is a missed target, a check not yet run, or a weakness that is known. 
 - Some formal cover statements of kac_rob (the watched lookup leaving after each refill collision) have no twin in simulation. The unit testbench `tb_kac_rob` forces the same timings and counts them.
 - The filter words carry no parity, as specified. A flipped filter bit makes the lookups that use it miss their rules without an error flag, and no test injects one.
 - A test that fails stops before it writes coverage, so the failing performance tests add nothing to `make coverage`.
+- LPM engine: it is not yet laid out. The layout target exists (`make pnr`, unit `kac_lpm_top` with 512 node words) and its first run had not finished when this was written.
+- LPM engine: `make pnr` has not been run from start to end for both blocks. A run for the classifier's eight units on four cores had laid out none of them after two hours, with kac_reg and kac_keyq in detailed routing, and was stopped.
+- LPM engine: the long update test holds 4,080 to 4,096 prefixes, not exactly 4,096, and its table was shaped by 4,000 earlier updates that the test does not replay. The table builder checks each update of the long sequence only in the address range of the rewritten node, and the whole table every 250 updates. The testbench checks every result of the test against the linear-search model.
+- LPM engine: the proofs assume that commits come at most once in three cycles and, for kac_lpm_walk, model the compare stage and the context unit by assumptions. The kac_lpm_ctx proof assumes that a walk ends within 106 cycles, which the kac_lpm_walk proof shows.
