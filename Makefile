@@ -278,7 +278,8 @@ synth:
 
 # Layout --------------------------------------------------------------------
 
-PNR_UNITS := kac_reg kac_keyq kac_hash kac_bloom kac_root kac_walk kac_match kac_rob kac_lpm_top
+# Largest first, so that the two longest layouts do not start last
+PNR_UNITS := kac_walk kac_lpm_top kac_hash kac_match kac_reg kac_bloom kac_keyq kac_root kac_rob
 PNR_NODE_WORDS := 256
 PNR_LPM_NODE_WORDS := 512
 PNR_JOBS ?= 2

@@ -396,7 +396,7 @@ Addresses are byte addresses. Every register is 32 bits wide, and bits not liste
    * - 0x004
      - ``VERSION``
      - RO
-     - [31:16] major version, [15:0] minor version. This release is 1.0 and reads 0x00010000
+     - [31:16] major version, [15:0] minor version. Release 1.0 read 0x00010000. This release is 1.1 and reads 0x00010001
    * - 0x008
      - ``PARAMS``
      - RO

@@ -204,7 +204,7 @@ Addresses are byte addresses. Every register is 32 bits wide, and bits not liste
    * - 0x004
      - ``VERSION``
      - RO
-     - [31:16] major version, [15:8] minor version, [7:0] zero. The engine first appears in release 1.1 and reads 0x00010100
+     - [31:16] major version, [15:0] minor version, as in the classifier. The engine first appears in release 1.1 and reads 0x00010001
    * - 0x008
      - ``PARAMS``
      - RO

@@ -22,7 +22,7 @@
 #define KAC_LPM_REG_STAGE(n)      (KAC_LPM_REG_STAGE0 + 4u * (uint32_t)(n))
 
 #define KAC_LPM_ID_VALUE      0x4B4C504Du
-#define KAC_LPM_VERSION_VALUE 0x00010100u
+#define KAC_LPM_VERSION_VALUE 0x00010001u
 
 /* Sizes */
 #define KAC_LPM_TABLES          8u
@@ -50,7 +50,7 @@
 #define KAC_LPM_PARAMS_TABLES_WIDTH     8u
 
 /* VERSION */
-#define KAC_LPM_VERSION_MINOR_LSB 8u
+#define KAC_LPM_VERSION_MINOR_LSB 0u
 #define KAC_LPM_VERSION_MAJOR_LSB 16u
 
 /* COMMIT_EPOCH and DRAIN_EPOCH */
