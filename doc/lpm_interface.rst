@@ -253,7 +253,7 @@ Counters count results as they leave on the result bus, wrap at 2^32 and are cle
 Commits
 ~~~~~~~
 
-Write the node word into the staging registers, then write ``COMMIT`` with the node address. The commit writes the whole staged word, parity included, as it stands, and the engine does not compute or check parity on the way in. The write response follows the RAM write. The staging registers keep their contents after a commit, so you only rewrite the parts that change.
+Write the node word into the staging registers, then write ``COMMIT`` with the node address. The commit writes the whole staged word, parity included, as it stands, and the engine does not compute or check parity on the way in. The RAM write takes place in the cycle after the ``COMMIT`` write is accepted, and the write response follows it. The staging registers keep their contents after a commit, so you only rewrite the parts that change.
 
 Epochs
 ~~~~~~

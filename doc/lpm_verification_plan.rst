@@ -104,7 +104,10 @@ Each test is run with ``make BUILD=<dir> run-<test>`` and reads the case of the 
      - Checks
    * - ``lpm_regs``
      - ``regs``
-     - ``ID``, ``VERSION``, ``PARAMS``, reset values, staging read-back, ``COMMIT`` reads zero, writes to read-only registers, SLVERR and zero data on unmapped and unaligned addresses, epoch steps on commits and root writes but not on staging or SLVERR writes, root register reserved bits, depth-0 lookups, then a small table and the counters
+     - ``ID``, ``VERSION``, ``PARAMS``, reset values, staging read-back, ``COMMIT`` reads zero, writes to read-only registers, SLVERR and zero data on unmapped and unaligned addresses, epoch steps on commits and root writes but not on staging or SLVERR writes, root register reserved bits, depth-0 lookups, then a small table and the counters. On the full-size build, so that ``PARAMS`` reads 2,048 and commits reach words 2,046 and 2,047
+   * - ``lpm_regs_512``
+     - ``regs``
+     - As ``lpm_regs`` on the 512-word build, with write address and data offered in different cycles. Adds a ``COMMIT`` to words 512 and 0x7FF and root writes with pointers 512 and 0x7FF, each answered SLVERR with the commit epoch and the root register unchanged
    * - ``lpm_empty``
      - ``empty``
      - Every table at depth 0 with its own default next hop
@@ -126,6 +129,9 @@ Each test is run with ``make BUILD=<dir> run-<test>`` and reads the case of the 
    * - ``lpm_endpoints``
      - ``endpoints``
      - A random set with keys at every endpoint, one below and one above
+   * - ``lpm_key_order``
+     - ``key_order``
+     - The used keys of every node out of ascending order, unused keys and slots random, and internal nodes with no key stacked above the roots of two tables. Every ``ok`` key must return the longest match, because the branch is a count. A flipped bit in an unused key and in an unused slot must give a parity error
    * - ``lpm_depths``
      - ``depths``
      - Table t at depth t, keys of all tables interleaved
@@ -162,15 +168,18 @@ Each test is run with ``make BUILD=<dir> run-<test>`` and reads the case of the 
    * - ``lpm_epoch_wrap``
      - ``epoch_wrap``
      - Root rewrites that change nothing take the commit epoch to just below 65,535, so that the publish, drain and reclaim that follow cross the wrap. Fails unless a ``COMMIT_EPOCH`` read showed the wrap
+   * - ``lpm_epoch_admission``
+     - ``epoch_admission``
+     - On an idle engine, a key of the depth-7 table is offered from two cycles before to two cycles after a root rewrite that changes nothing or a publishing commit that rewrites the root node, and ``DRAIN_EPOCH`` is read while the key walks. It must equal the key's admission epoch, which is the old epoch for a key accepted up to the cycle of the root write or of the commit's memory write (the cycle after the ``COMMIT`` is accepted), and the new one for a later key. Each commit has its own key, whose result differs between the old and the new table, and a key accepted after the ``COMMIT`` was accepted must return the new one. Fails unless a key met each kind of write in its stepping cycle and another came after it
    * - ``lpm_reset_traffic``
      - ``reset_traffic``
      - Reset with at least four keys outstanding, a result offered and a host access open. A key, a staging write and a ``COMMIT_EPOCH`` read are offered in the first cycle after reset, and the key must return a miss with next hop 0. The root registers are then rewritten under traffic, and the node memory must have kept the tables
    * - ``lpm_drain_stalled``
      - ``drain_stalled``
-     - At ``mark stall`` the result bus is held until eight depth-7 lookups are outstanding and complete. The update between the marks then publishes, drains and reclaims with the bus still held, and at ``mark release`` the bus is released and every result checked
+     - At ``mark stall`` the result bus is held until eight depth-7 lookups are outstanding and complete. The update between the marks then publishes, drains and reclaims with the bus still held, and at ``mark release`` the bus is released and every result checked. ``LOOKUPS``, ``HITS`` and both error counters are read before and after the stalled update and must count only the results that have left
    * - ``lpm_reset_commit``
      - ``reset_commit``
-     - For each commit after a ``mark reset_commit``, which rewrites a live word, seven resets from 1 ns before the clock edge at which the write could first be accepted to after its response, in steps of half a cycle, alternating the new and the old word. After each reset the commit is repeated from the kept staging registers, the roots are rewritten, and 100 more results are checked
+     - For each commit after a ``mark reset_commit``, which rewrites a live word, seven resets from 1 ns before the clock edge at which the write could first be accepted to after its response, in steps of half a cycle, alternating the new and the old word. After each reset every staging register must read back the staged word, the commit is repeated from it, the roots are rewritten, and 100 more results are checked
    * - ``lpm_update_long``
      - ``update_long``
      - A long random update sequence at 4,096 prefixes under traffic, with the word count and depths checked after every update

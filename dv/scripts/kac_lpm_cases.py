@@ -642,6 +642,86 @@ def case_format_ptr(out):
            before_traffic=refused)
 
 
+def scramble(rng, word):
+    """Return a node word with its used keys out of order and its unused fields random.
+
+    The branch is a count of keys, so reordering them changes no result, and
+    unused keys and slots must be ignored whatever they hold.
+    """
+    node = kt.Decoded(word)
+    keys = list(node.keys)
+    while len(keys) > 1 and keys == sorted(keys):
+        rng.shuffle(keys)
+    keys += [rng.getrandbits(kt.KEY_BITS) for _ in range(node.count, kt.NODE_KEYS)]
+    slots = node.slots[:node.count + 1]
+    slots += [rng.getrandbits(kt.SLOT_BITS) for _ in range(node.count + 1, kt.FANOUT)]
+    out = word & (0xF << kt.COUNT_LSB)
+    for index, key in enumerate(keys):
+        out |= key << (kt.KEY_BITS * index)
+    for index, slot in enumerate(slots):
+        out |= slot << (kt.SLOTS_LSB + kt.SLOT_BITS * index)
+    return kt.with_parity(out)
+
+
+def case_key_order(out):
+    sets = {0: kp.random_set("key_order-0", 400), 1: kp.random_set("key_order-1", 150),
+            2: kp.random_set("key_order-2", 60), 3: [net("::/0", 0x0030)]}
+    depths = {1: 5, 2: 3}
+    rng = random.Random("key_order")
+
+    def inject(builder):
+        faults = {}
+        extra = []
+
+        # Reorder the keys and randomize the unused fields of every node
+        scrambled = 0
+        for table in sorted(sets):
+            for level in range(builder.tables[table].depth):
+                for node, _, _ in builder.nodes_at(table, level):
+                    builder.write_raw(node.addr, scramble(rng, builder.image[node.addr]))
+                    scrambled += 1
+
+        # Stack internal nodes with no key above the roots of tables 2 and 3
+        for table, levels in ((2, 2), (3, 1)):
+            value = builder.roots[table]
+            for _ in range(levels):
+                addr = builder.memory.take()
+                word = scramble(rng, kt.encode(kt.KIND_INTERNAL, [],
+                                               [value >> kt.ROOT_PTR_LSB & kt.POINTER_MASK]))
+                builder.write_raw(addr, word)
+                depth = (value >> kt.ROOT_DEPTH_LSB & 0x7) + 1
+                value = kt.root_value(depth, addr, value & kt.HOP_MASK)
+            builder.roots[table] = value
+            builder.tables[table].depth = value >> kt.ROOT_DEPTH_LSB & 0x7
+            builder.script.root(table, value)
+
+        # Flip one bit of an unused key and one of an unused slot, which parity must catch
+        picks = [(node, lower, upper) for node, lower, upper in builder.nodes_at(1, 4)
+                 if len(node.keys) < kt.NODE_KEYS]
+        if len(picks) < 2:
+            raise CaseError("key_order: too few leaves with unused keys")
+        for (node, lower, upper), field in zip((picks[len(picks) // 3], picks[-1]),
+                                               ("key", "slot")):
+            count = len(node.keys)
+            if field == "key":
+                bit = kt.KEY_BITS * rng.randrange(count, kt.NODE_KEYS) + rng.randrange(kt.KEY_BITS)
+            else:
+                bit = (kt.SLOTS_LSB + kt.SLOT_BITS * rng.randrange(count + 1, kt.FANOUT)
+                       + rng.randrange(kt.SLOT_BITS))
+            builder.write_raw(node.addr, kt.flip(builder.image[node.addr], bit))
+            faults[node.addr] = kt.PARITY
+            extra += range_keys(rng, 1, lower, upper, 12)
+        print(f"  key_order: {scrambled} nodes reordered", flush=True)
+        return faults, extra
+
+    keys = []
+    for table, prefixes in sets.items():
+        keys += kp.boundary_keys(table, prefixes)
+    keys += kp.draw_keys("key_order-keys", sets, 600, tables=range(5))
+    static(out, "key_order", "keys out of order, random unused fields and keyless internal "
+           "nodes", sets, interleave("key_order-order", keys), depths=depths, inject=inject)
+
+
 # Updates
 
 
@@ -966,6 +1046,39 @@ def case_reset_commit(out):
                      2000)
 
 
+def case_epoch_admission(out):
+    sets = {7: kp.random_set("epoch_admission", 300)}
+    rng = random.Random("epoch_admission")
+    builder = load_for_updates(sets, [], depths={7: kt.MAX_DEPTH})
+    reference = kt.Reference(sets[7])
+    keys = []
+
+    # Each update gives one prefix a new next hop and rewrites the root in place, and its key
+    # gets a different result from the old and the new table
+    for prefix in pick_prefixes(rng, builder, 7, 60):
+        changed = prefix._replace(hop=prefix.hop ^ 0x0F0F)
+        low, high = kp.span(prefix)
+        addr = low + rng.randrange(high - low + 1)
+        old = reference.lookup(addr)
+        reference.remove(prefix)
+        reference.add(changed)
+        if reference.lookup(addr) == old:
+            reference.remove(changed)
+            reference.add(prefix)
+            continue
+        plan = builder.update(7, [("set", changed)], 0)
+        if plan.publish != "node" or plan.parent is not None:
+            raise CaseError("epoch_admission: the publish is not a root commit")
+        keys.append((7, addr))
+        if len(keys) == 10:
+            break
+    if len(keys) < 10:
+        raise CaseError("epoch_admission: too few prefixes change a key's result")
+    builder.include_keys(keys)
+    finish_updates(out, "epoch_admission", "root commits of a depth-7 table, each with a key "
+                   "whose result it changes", builder, keys)
+
+
 def case_reset_traffic(out):
     sets = kp.spread("reset_traffic", 800, (0, 1, 2, 3))
     keys = kp.draw_keys("reset_traffic-keys", sets, 3000, tables=range(kt.TABLES))
@@ -1004,10 +1117,12 @@ CASES = {
     "parity": case_parity,
     "format_kind": case_format_kind,
     "format_ptr": case_format_ptr,
+    "key_order": case_key_order,
     "publish_root": case_publish_root,
     "publish_subtree": case_publish_subtree,
     "update_mix": case_update_mix,
     "epoch_wrap": case_epoch_wrap,
+    "epoch_admission": case_epoch_admission,
     "reset_traffic": case_reset_traffic,
     "drain_stalled": case_drain_stalled,
     "reset_commit": case_reset_commit,

@@ -365,6 +365,35 @@ module kac_lpm_tb #(
            ));
   end
 
+  // Cycles of the latest handshakes, which tests relate to key acceptances
+  longint key_accept_cycle = -1;
+  longint aw_accept_cycle = -1;
+  longint b_first_cycle = -1;
+  longint ar_accept_cycle = -1;
+  longint res_first_cycle = -1;
+  logic bvalid_seen_q = 1'b0;
+  logic res_valid_seen_q = 1'b0;
+  int split_offers = 0;
+  logic last_res_hit;
+  logic [HopW-1:0] last_res_hop;
+  logic [LpmErrW-1:0] last_res_error;
+
+  always @(posedge clk) begin
+    if (key_valid && key_ready) key_accept_cycle = cycle;
+    if (awvalid && awready) aw_accept_cycle = cycle;
+    if (bvalid && !bvalid_seen_q) b_first_cycle = cycle;
+    if (arvalid && arready) ar_accept_cycle = cycle;
+    if (res_valid && !res_valid_seen_q) res_first_cycle = cycle;
+    if (awvalid != wvalid) split_offers++;
+    if (res_valid && res_ready) begin
+      last_res_hit   = res_hit;
+      last_res_hop   = res_hop;
+      last_res_error = res_error;
+    end
+    bvalid_seen_q <= bvalid;
+    res_valid_seen_q <= res_valid;
+  end
+
   // Most lookups outstanding while a publishing write is open
   bit publish_open = 1'b0;
   int publish_in_flight = 0;
@@ -812,6 +841,7 @@ module kac_lpm_tb #(
       u_axi.max_delay = 0;
       u_axi.ready_pct = 100;
     end
+    u_axi.split_writes = $test$plusargs("axi_split");
     $display("test %s, case %s, %0d node words", test_name, case_dir == "" ? "none" : case_dir,
              NodeWords);
 
@@ -835,7 +865,8 @@ module kac_lpm_tb #(
     check_identity();
 
     case (test_name)
-      "lpm_regs": test_regs();
+      "lpm_regs", "lpm_regs_512": test_regs();
+      "lpm_epoch_admission": test_epoch_admission();
       "lpm_backpressure": test_backpressure();
       "lpm_publish_root": test_publish_root();
       "lpm_publish_subtree": test_publish_subtree();

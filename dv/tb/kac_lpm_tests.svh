@@ -156,6 +156,7 @@
       check_epoch();
     end
     if (NodeWords < (1 << LpmPtrW)) begin
+      $display("[%0d] root writes with pointers beyond %0d words", cycle, NodeWords);
       host_write(root_reg(3), 32'h1000_0000 | (32'(NodeWords) << RootPtrLsb), LpmRespSlverr, cut);
       host_write(root_reg(4), 32'h7FFF_0000, LpmRespSlverr, cut);
       check_epoch();
@@ -172,6 +173,7 @@
     check_epoch();
     read_expect(LpmRegCommit, '0);
     if (NodeWords < (1 << LpmPtrW)) begin
+      $display("[%0d] commits beyond %0d words", cycle, NodeWords);
       host_write(LpmRegCommit, 32'(NodeWords), LpmRespSlverr, cut);
       host_write(LpmRegCommit, 32'h7FF, LpmRespSlverr, cut);
       check_epoch();
@@ -259,14 +261,26 @@
         if (u_cover.stalled_all_complete == 0) fail("the ring never held eight complete lookups");
         held = results;
         $display("[%0d] result bus stalled with %0d lookups complete", cycle, pending_q.size());
+        check_result_counters("with the result bus stalled");
         run_ops(stall, resume);
         if (results != held) fail("results left while the bus was stalled");
+        check_result_counters("after the stalled update");
         $display("[%0d] publish, drain and reclaim done with the bus stalled", cycle);
         u_sink.ready_pct = sink_ready_pct;
         run_ops(resume, ops.size());
         host_done = 1'b1;
       end
     join
+  endtask
+
+  // Counters against the results that have left, while others wait on the bus
+  task automatic check_result_counters(string where);
+    read_expect(LpmRegLookups, 32'(results));
+    read_expect(LpmRegHits, 32'(hits));
+    read_expect(LpmRegParityErrors, 32'(parity_results));
+    read_expect(LpmRegFormatErrors, 32'(format_results));
+    $display("[%0d] counters %s: %0d lookups, %0d hits, %0d outstanding not counted", cycle,
+             where, results, hits, pending_q.size());
   endtask
 
   //--------------------------------------------------------------------------
@@ -371,6 +385,170 @@
   endtask
 
   //--------------------------------------------------------------------------
+  // Admission epochs
+
+  // Epoch that a key records when a root write or commit meets it. A root write steps the
+  // epoch at the end of its acceptance cycle. A commit steps it at the end of its memory
+  // write, one cycle after acceptance, and the write response comes later.
+  function automatic int admission_epoch(bit commit, int epoch_old, longint key_cycle,
+                                         longint write_cycle, longint response_cycle);
+    longint last_old;
+    last_old = commit ? write_cycle + 1 : write_cycle;
+    if (commit && last_old >= response_cycle) last_old = response_cycle - 1;
+    return key_cycle <= last_old ? epoch_old : (epoch_old + 1) % 65536;
+  endfunction
+
+  // One key against a root rewrite or the publishing commit at script line write, offered
+  // offset cycles apart, then DRAIN_EPOCH read while the key still walks. A key accepted from
+  // the commit's memory write on must see the new table.
+  task automatic admission_trial(bit commit, int table_id, int write, int key_index, int offset,
+                                 output longint key_cycle, output longint write_cycle);
+    int epoch_old, mark, wanted, version;
+    longint read_cycle, response_cycle;
+    logic [31:0] drain_epoch;
+    logic [LpmAddrW-1:0] addr;
+    logic old_hit, new_hit;
+    kac_lpm_hop_t old_hop, new_hop;
+    string kind;
+    bit cut;
+    kind = commit ? "COMMIT" : "root write";
+    addr = commit ? keys[key_index].addr : {$urandom, $urandom, $urandom, $urandom};
+    if (commit) stage_word(ops[write].word);
+    wait_results();
+    epoch_old = epoch_model;
+    mark = accepted;
+    res_first_cycle = -1;
+    @(negedge clk);
+    fork
+      begin
+        if (offset > 0) repeat (offset) @(negedge clk);
+        u_keys.drive_time = $realtime;
+        u_keys.send_raw(LpmTableW'(table_id), addr, commit ? key_index : -1);
+      end
+      begin
+        if (offset < 0) repeat (-offset) @(negedge clk);
+        if (commit) run_op(write);
+        else host_write(root_reg(table_id), root_shadow[table_id], LpmRespOkay, cut);
+        #1;
+        write_cycle = aw_accept_cycle;
+        response_cycle = b_first_cycle;
+      end
+      begin
+        wait (accepted != mark);
+        #1;
+        key_cycle = key_accept_cycle;
+        @(negedge clk);
+        read_ok(LpmRegDrainEpoch, drain_epoch);
+        #1;
+        read_cycle = ar_accept_cycle;
+      end
+    join
+    wait_results();
+    if (response_cycle <= write_cycle || read_cycle <= key_cycle)
+      fail($sformatf("%s at cycle %0d with its response at %0d, key at %0d and read at %0d", kind,
+                     write_cycle, response_cycle, key_cycle, read_cycle));
+    if (res_first_cycle <= read_cycle + 1)
+      fail($sformatf(
+           "the DRAIN_EPOCH read at cycle %0d did not land inside the walk of the key accepted at cycle %0d",
+           read_cycle,
+           key_cycle
+           ));
+
+    // Admission epoch, seen through the drain epoch
+    wanted = admission_epoch(commit, epoch_old, key_cycle, write_cycle, response_cycle);
+    $display(
+        "[%0d] %s accepted at cycle %0d, response at %0d, key at %0d, drain read at %0d: %04h, expected %04h",
+        cycle, kind, write_cycle, response_cycle, key_cycle, read_cycle, drain_epoch, wanted);
+    if (drain_epoch !== 32'(wanted))
+      fail($sformatf(
+           "DRAIN_EPOCH %04h while the key accepted at cycle %0d walks, expected its admission epoch %04h (%s accepted at cycle %0d)",
+           drain_epoch,
+           key_cycle,
+           wanted,
+           kind,
+           write_cycle
+           ));
+
+    // New table for a key accepted in or after the memory write cycle
+    if (!commit) return;
+    version = version_issued;
+    lookup(version - 1, table_id, addr, old_hit, old_hop);
+    lookup(version, table_id, addr, new_hit, new_hop);
+    if (old_hit === new_hit && old_hop === new_hop)
+      fail($sformatf("key %0d gets the same result from the old and the new table", key_index));
+    if (key_cycle > write_cycle &&
+        (last_res_hit !== new_hit || last_res_hop !== new_hop || last_res_error !== '0))
+      fail($sformatf(
+           "key %0d accepted at cycle %0d, after the COMMIT accepted at cycle %0d: got hit %0d hop %04h error %0d, expected the new table's hit %0d hop %04h",
+           key_index,
+           key_cycle,
+           write_cycle,
+           last_res_hit,
+           last_res_hop,
+           last_res_error,
+           new_hit,
+           new_hop
+           ));
+    $display("[%0d] key %0d returned hop %04h, old table %04h, new table %04h", cycle, key_index,
+             last_res_hop, old_hop, new_hop);
+  endtask
+
+  task automatic test_epoch_admission();
+    int table_id, spare, from, publish, write, meetings[2], later[2];
+    longint key_cycle, write_cycle;
+    from = traffic_mark();
+    load_tables(from);
+    u_axi.max_delay = 0;
+    u_axi.ready_pct = 100;
+    u_keys.stall_pct = 0;
+    u_sink.mode = u_sink.SinkAlways;
+
+    // Pick the deepest table
+    table_id = 0;
+    for (int t = 1; t < LpmTables; t++) begin
+      if (root_shadow[t][RootDepthLsb+:DepthW] > root_shadow[table_id][RootDepthLsb+:DepthW])
+        table_id = t;
+    end
+    if (root_shadow[table_id][RootDepthLsb+:DepthW] != DepthW'(MaxDepth))
+      fail("the case has no table at depth 7");
+    $display("[%0d] keys of table %0d against root rewrites and the case's root commits", cycle,
+             table_id);
+
+    // Key from two cycles before the write to two cycles after it. Commits alternate with root
+    // rewrites, and each commit takes the next update of the script and its own key.
+    meetings = '{0, 0};
+    later = '{0, 0};
+    for (int trial = 0; trial < 2 * keys.size(); trial++) begin
+      bit commit;
+      commit = trial % 2;
+      write = -1;
+      if (commit) begin
+        publish = find_op(OpPublish, from);
+        write = publish < 0 ? -1 : find_write(publish);
+        if (write < 0 || ops[write].kind != OpNode || keys[trial/2].table_id != table_id)
+          fail($sformatf("update %0d of the case is not a commit with a key of table %0d",
+                         trial / 2, table_id));
+        run_ops(from, write);
+      end
+      admission_trial(commit, table_id, write, trial / 2, (trial / 2) % 5 - 2, key_cycle,
+                      write_cycle);
+      if (commit) begin
+        from = find_op(OpPublish, write);
+        if (from < 0) from = ops.size();
+        run_ops(write + 1, from);
+      end
+      if (key_cycle == write_cycle + longint'(commit)) meetings[commit]++;
+      if (key_cycle > write_cycle + longint'(commit)) later[commit]++;
+    end
+    run_ops(from, ops.size());
+    $display("[%0d] keys met in the stepping cycle: %0d root writes, %0d commits", cycle,
+             meetings[0], meetings[1]);
+    if (meetings[0] == 0) fail("no key was accepted in the cycle of a root write");
+    if (meetings[1] == 0) fail("no key was accepted in the memory write cycle of a commit");
+    if (later[0] == 0 || later[1] == 0) fail("no key was accepted after the epoch stepped");
+  endtask
+
+  //--------------------------------------------------------------------------
   // Resets
 
   // Deassert reset at a falling edge, with a key and host accesses in the first cycle after it
@@ -464,6 +642,7 @@
   task automatic reset_during_commit(int addr, int trial);
     int delay_ns;
     bit cut;
+    bit known[LpmStageWords];
     delay_ns = 9 + 5 * trial;
     fork
       host_write(LpmRegCommit, 32'(addr), LpmRespOkay, cut);
@@ -479,9 +658,17 @@
     join
     repeat (3) @(negedge clk);
     reset_model();
+    known = stage_known;
     foreach (stage_known[idx]) stage_known[idx] = 1'b0;
     rst_n = 1'b1;
     traffic_hold = 1'b0;
+
+    // Read back the staged word, which the reset must have kept
+    for (int idx = 0; idx < LpmStageWords; idx++) begin
+      if (!known[idx]) fail($sformatf("staging part %0d unknown before the reset", idx));
+      read_expect(stage_reg(idx), stage_shadow[idx]);
+      stage_known[idx] = 1'b1;
+    end
     write_ok(LpmRegCommit, 32'(addr));
   endtask
 
@@ -624,11 +811,16 @@
           if (u_cover.depth_hits[depth] == 0) fail($sformatf("no result at depth %0d", depth));
         end
       end
-      "lpm_parity": if (u_cover.parity_results == 0) fail("no result with a parity error");
+      "lpm_parity", "lpm_key_order": begin
+        if (u_cover.parity_results == 0) fail("no result with a parity error");
+      end
       "lpm_format_kind", "lpm_format_ptr": begin
         if (u_cover.format_results == 0) fail("no result with a format error");
       end
       "lpm_drain_stalled": if (u_cover.ring_full == 0) fail("the ring was never full");
+      "lpm_regs_512": begin
+        if (split_offers == 0) fail("write address and data were never offered apart");
+      end
       default: ;
     endcase
   endfunction

@@ -1,18 +1,20 @@
 # LPM engine tests
 
-LPM_TESTS := lpm_regs lpm_empty lpm_default_route lpm_host_route lpm_all_ones lpm_nested \
-  lpm_adjacent lpm_endpoints lpm_depths lpm_full_one lpm_full_eight lpm_random lpm_backpressure \
-  lpm_parity lpm_format_kind lpm_format_ptr lpm_publish_root lpm_publish_subtree lpm_update_mix \
-  lpm_epoch_wrap lpm_reset_traffic lpm_drain_stalled lpm_reset_commit lpm_update_long \
-  lpm_throughput lpm_throughput_d7 lpm_latency_d7
+LPM_TESTS := lpm_regs lpm_regs_512 lpm_empty lpm_default_route lpm_host_route lpm_all_ones \
+  lpm_nested lpm_adjacent lpm_endpoints lpm_key_order lpm_depths lpm_full_one lpm_full_eight \
+  lpm_random lpm_backpressure lpm_parity lpm_format_kind lpm_format_ptr lpm_publish_root \
+  lpm_publish_subtree lpm_update_mix lpm_epoch_wrap lpm_epoch_admission lpm_reset_traffic \
+  lpm_drain_stalled lpm_reset_commit lpm_update_long lpm_throughput lpm_throughput_d7 \
+  lpm_latency_d7
 
 # Tests on the testbench with a 512-word node memory
-LPM_TESTS_512 := lpm_format_ptr
+LPM_TESTS_512 := lpm_format_ptr lpm_regs_512
 
 # Cases named after their test
 $(foreach test,$(LPM_TESTS),$(eval LPM_CASE_$(test) := $(patsubst lpm_%,%,$(test))))
 
 # Tests on another test's case
+LPM_CASE_lpm_regs_512 := regs
 LPM_CASE_lpm_backpressure := random
 LPM_CASE_lpm_throughput := full_one
 LPM_CASE_lpm_throughput_d7 := depth7
@@ -21,6 +23,9 @@ LPM_CASE_lpm_latency_d7 := depth7
 # Key order, stalls and back-pressure. The watchdogs of lpm_regs and lpm_random, well above
 # their usual runs, end a hung mutant run within seconds.
 LPM_ARGS_lpm_regs := +max_cycles=300000
+LPM_ARGS_lpm_regs_512 := +axi_split +max_cycles=300000
+LPM_ARGS_lpm_key_order := +shuffle
+LPM_ARGS_lpm_epoch_admission := +max_cycles=1000000
 LPM_ARGS_lpm_random := +shuffle +key_stall=20 +sink_ready=50 +max_cycles=1000000
 LPM_ARGS_lpm_backpressure := +shuffle
 LPM_ARGS_lpm_full_one := +shuffle
