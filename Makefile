@@ -25,7 +25,15 @@ KNOWN_ISSUES := dv/known_issues.txt
 export OBJCACHE ?= $(shell command -v ccache 2>/dev/null)
 export CCACHE_DIR ?= $(CURDIR)/$(BUILD)/ccache
 VL_SIM := --binary --timing --timescale 1ns/1ps --assert --x-initial unique --x-assign unique \
-  -Wno-fatal --build-jobs $(VL_BUILD_JOBS)
+  -Wno-fatal --build-jobs $(VL_BUILD_JOBS) --output-groups 0
+
+# Verilator groups its output files by default with few build jobs, so a one-line change
+# recompiles most of a model. Ungrouped, the cache keeps every file the change leaves alone.
+# Compile without optimization where the runs are short: the unit testbenches, and the
+# top-level testbenches of a mutant run (TB_FAST=1), which build four times faster.
+VL_O0 := -MAKEFLAGS OPT_FAST=-O0 -MAKEFLAGS OPT_SLOW=-O0 -MAKEFLAGS OPT_GLOBAL=-O0
+TB_FAST ?= 0
+VL_TOP_OPT = $(if $(filter 1,$(TB_FAST)),$(VL_O0))
 VL_COV := --coverage-line --coverage-user $(COV_EXCLUDE)
 RUN_ARGS := +verilator+rand+reset+2 +verilator+seed+$(SEED)
 
@@ -176,13 +184,13 @@ test: $(UNIT_RESULTS) $(TOP_RESULTS) $(LPM_RESULTS)
 	$(call summarize,$^)
 
 $(BUILD)/unit/%/obj/Vtb: FORCE
-	$(call vl_build,$(BUILD)/unit/$*/obj,tb_$*,dv/unit/$*/tb.f)
+	$(call vl_build,$(BUILD)/unit/$*/obj,tb_$*,dv/unit/$*/tb.f,$(VL_O0))
 
 $(BUILD)/unit/%/result: $(BUILD)/unit/%/obj/Vtb FORCE
 	$(call vl_run,tb_$*,$(BUILD)/unit/$*,$<)
 
 $(TOP_BIN): FORCE
-	$(call vl_build,$(@D),kac_tb,dv/tb/kac_tb.f)
+	$(call vl_build,$(@D),kac_tb,dv/tb/kac_tb.f,$(VL_TOP_OPT))
 
 cases: $(BUILD)/cases/.done
 
@@ -198,7 +206,7 @@ $(BUILD)/top/%/result: $(TOP_BIN) $(BUILD)/cases/.done FORCE
 	  $(if $(CASE_$*),+case=$(BUILD)/cases/$(CASE_$*)) $(ARGS_$*))
 
 $(LPM_BIN): FORCE
-	$(call vl_build,$(@D),kac_lpm_tb,dv/tb/kac_lpm_tb.f)
+	$(call vl_build,$(@D),kac_lpm_tb,dv/tb/kac_lpm_tb.f,$(VL_TOP_OPT))
 
 lpm-cases: $(BUILD)/lpm_cases/.done
 
@@ -211,7 +219,7 @@ $(BUILD)/lpm_cases/.done: $(wildcard dv/scripts/kac_lpm_*.py)
 
 # Tests listed in LPM_TESTS_512 run on a testbench whose node memory has 512 words
 $(BUILD)/lpm512/obj/Vkac_lpm_tb: FORCE
-	$(call vl_build,$(@D),kac_lpm_tb,dv/tb/kac_lpm_tb.f,-GNodeWords=512)
+	$(call vl_build,$(@D),kac_lpm_tb,dv/tb/kac_lpm_tb.f,$(VL_TOP_OPT) -GNodeWords=512)
 
 lpm_bin = $(if $(filter $(1),$(LPM_TESTS_512)),$(BUILD)/lpm512/obj/Vkac_lpm_tb,$(LPM_BIN))
 
@@ -467,7 +475,7 @@ coverage: $(COV_UNIT) $(COV_TOP) $(COV_LPM)
 
 $(BUILD)/cov/unit/%/obj/Vtb: FORCE
 	$(call vl_build,$(BUILD)/cov/unit/$*/obj,tb_$*,dv/unit/$*/tb.f, \
-	  $(if $(filter kac_lpm_%,$*),$(VL_COV_LPM),$(VL_COV)))
+	  $(VL_O0) $(if $(filter kac_lpm_%,$*),$(VL_COV_LPM),$(VL_COV)))
 
 # A failing test writes no coverage, so the file of an earlier run is removed first
 $(BUILD)/cov/unit/%/result: $(BUILD)/cov/unit/%/obj/Vtb FORCE

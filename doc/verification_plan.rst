@@ -727,6 +727,36 @@ The induction needs invariants that tie the harness, the context states, the rea
 
 Every property listed above is also a concurrent assertion that runs in every simulation. So are the induction invariants of the walk proof, over all 16 contexts and 64 pool entries. Where the proof follows one trie of its choosing through the pool, simulation locates every queued trie in every cycle. Three invariants only restate the reduced sizes of the harness and have no simulation form (contexts past the third are never allocated, bounds are at most 3, and lane requests name one of the first three contexts). The induction invariants of the reorder buffer proof also run in simulation, at 32 slots and with the register files in place, against a record of every slot write kept beside them. They tie the sequence number of each taken slot to the head, and both cache entries and the read in flight to the stored slots. Simulation watches the next lookup allocated after the previous watched one has left, and states two of the watch invariants for every taken slot as well (its distance from the head and its complete flag). Neither proof covers liveness, so that every lookup completes is shown by the cover traces and the simulation watchdog, not proved. The full sizes (32 result slots, 64 pool entries and 16 contexts) and the register-file macros are not proved.
 
+Mutants
+-------
+
+``make mutants`` runs every row of ``dv/mutants/mutants.tsv`` whose ``ci`` column is yes. ``dv/mutants/run.sh`` applies the one-line fault of each row to its own copy of the tree in ``build/mutants/<id>`` and runs the test that the row names there. The fault is killed when that test fails. When a fault survives and the last column of its row names an eqy proof, the script runs that proof with the unit from ``rtl/`` as gold and the faulty copy as gate, and the row counts as equivalent when every partition is proved. A proof that finds a difference, ends in an error, does not read the faulty file or is undecided after ``MUTANT_PROOF_TIMEOUT`` seconds (600 by default) leaves the fault a survivor, and any survivor fails the target. A row can instead be waived with a written reason, two at most, and no row is waived at present. To run some rows alone, name them, for example ``MUTANT_JOBS=2 dv/mutants/run.sh M21 M30``.
+
+Two classifier faults change only a reset value that never reaches a port. The proofs use eqy's sby strategy, which starts the gold registers unknown and the gate registers at any value and compares an output wherever gold is known, so they cover every sequence of resets, resets in mid-traffic included.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 8 28 30 34
+
+   * - Row
+     - Fault
+     - Proof in ``dv/mutants/equiv``
+     - Size and method
+   * - M21
+     - Reset value of ``arrive_complete_q`` in ``kac_rob`` set to one
+     - ``kac_rob_arrive_complete.eqy``
+     - 32 slots. Every register but ``arrive_q`` and ``arrive_complete_q`` is matched by name, and the partitions of the head cache registers, which hold both arrive registers, are proved by k-induction at depth 3, with PDR for any partition that induction leaves open. About 50 s on one core
+   * - M30
+     - Reset value of ``older_q`` in ``kac_walk_sched`` set to one
+     - ``kac_walk_sched_older.eqy``
+     - 16 contexts, the whole unit matched at its ports only, proved by PDR. About 60 s on one core
+
+The clock-gated head cache of ``kac_rob`` is moved onto the ungated clock with an enable (``formalff -declockgate``) before the M21 proof, because eqy steps one global clock.
+
+The M30 proof places the scheduler in a harness (``kac_walk_sched_env.sv``) that passes ready and load requests only for contexts allocated since reset. The fault is not equivalent without that contract, because an age bit that no allocation has rewritten would then decide between two requesting contexts. ``kac_walk`` meets the contract wherever its lanes answer only the reads it issued, as the walk proof assumes. A context then leaves idle only when it is allocated, it is ready only in its ready state, and it requests a queue load only while queued, which the assertion ``idle_queue_a`` and the walk proof rule out for an idle context.
+
+Note that eqy's ``sat`` strategy is not used. With the installed eqy it passed a two-register test design whose gate reset value reached the output, which the sby strategy rejected.
+
 Gate-level checks
 -----------------
 

@@ -6,6 +6,7 @@ cd "$(dirname "$0")/../.."
 table=${MUTANT_TABLE:-dv/mutants/mutants.tsv}
 jobs=${MUTANT_JOBS:-$(nproc)}
 limit=${MUTANT_TIMEOUT:-1200}
+proof_limit=${MUTANT_PROOF_TIMEOUT:-600}
 scope=ci
 if [ "${1:-}" = "--all" ]; then
   scope=all
@@ -20,9 +21,47 @@ if [ ! -f "$table" ]; then
   exit 1
 fi
 
+# Prove a surviving mutant equivalent with eqy, gold from the repository and gate from its copy.
+# Print the verdict and return non-zero unless every partition was proved.
+prove_one() {
+  local proof=$1 dir=$2 file=$3 work=$2/equiv start rc status
+  rm -rf "$work"
+  mkdir -p "$work"
+  ln -s "$root" "$work/gold"
+  ln -s .. "$work/gate"
+  if ! command -v eqy > /dev/null; then
+    echo "$proof could not run, eqy is not on PATH"
+    return 1
+  fi
+
+  # Refuse a proof that never reads the faulty file, which would pass whatever the fault
+  if ! grep -q "gate/$file" "$root/$proof" 2> /dev/null; then
+    echo "$proof does not read gate/$file"
+    return 1
+  fi
+
+  # Run one make job, and keep TMPDIR short because abc can hang on a long one
+  start=$(date +%s)
+  rc=0
+  (cd "$work" && TMPDIR=/tmp timeout "$proof_limit" eqy -f "$root/$proof" -d run) > "$work/eqy.log" 2>&1 || rc=$?
+  status=$(grep -o 'DONE ([A-Z]*' "$work/eqy.log" | tail -n 1 | sed 's/DONE (//')
+  if [ "$rc" = 0 ] && [ "$status" = PASS ]; then
+    echo "$proof proved in $(($(date +%s) - start)) s"
+  elif [ "$rc" = 124 ]; then
+    echo "$proof undecided after $proof_limit s, see $work/eqy.log"
+    return 1
+  elif [ "$status" = FAIL ]; then
+    echo "$proof found a difference, see $work/eqy.log"
+    return 1
+  else
+    echo "$proof ended in error (exit code $rc), see $work/eqy.log"
+    return 1
+  fi
+}
+
 # Apply one row to a fresh copy, run its test and classify the outcome
 run_one() {
-  local id=$1 file line class old new test ci waiver dir at target built result
+  local id=$1 file line class old new test ci waiver dir at target built result proof verdict proved
   IFS=$'\t' read -r _ file line class old new test ci waiver < <(awk -F'\t' -v id="$id" '$1 == id' "$table")
   dir=$out/$id
   rm -rf "$dir"
@@ -58,12 +97,31 @@ run_one() {
       ;;
     *) target=build/top/$test/result built=build/top/obj/build.ok ;;
   esac
-  make -C "$dir" --no-print-directory TEST_TIMEOUT="$limit" VL_BUILD_JOBS=2 "$target" > "$dir/make.log" 2>&1 || true
+  make -C "$dir" --no-print-directory TEST_TIMEOUT="$limit" VL_BUILD_JOBS=2 TB_FAST=1 "$target" > "$dir/make.log" 2>&1 || true
   result=$(head -n 1 "$dir/$target" 2>/dev/null || true)
+
+  # Prove a survivor whose last column names a proof
+  proof=""
+  verdict=""
+  proved=no
+  if [[ $waiver =~ ^proved\ by\ ([^\ :]+\.eqy): ]]; then
+    proof=${BASH_REMATCH[1]}
+  fi
+  if [ -n "$proof" ] && [ -f "$dir/$built" ] && [[ $result == "PASS $test" ]]; then
+    echo "$id survived $test, proving it equivalent with $proof"
+    if verdict=$(prove_one "$proof" "$dir" "$file"); then
+      proved=yes
+    fi
+  fi
+
   if [ ! -f "$dir/$built" ]; then
     echo "$id BUILD-ERROR $test $file:$at: see $dir/make.log"
   elif [[ $result == *"wall-clock time-out"* ]]; then
     echo "$id TIMEOUT $test $file:$at"
+  elif [ "$proved" = yes ]; then
+    echo "$id EQUIVALENT $test $file:$at: $verdict"
+  elif [ -n "$proof" ] && [[ $result == "PASS $test" ]]; then
+    echo "$id SURVIVED $test $file:$at: ${verdict:-$proof gave no verdict}"
   elif [[ $result == "PASS $test" ]]; then
     echo "$id SURVIVED $test $file:$at${waiver:+ (waived: $waiver)}"
   elif [ -z "$result" ]; then
@@ -75,8 +133,8 @@ run_one() {
   # Keep the logs, drop the objects
   rm -rf "$dir"/build/*/obj "$dir"/build/unit/*/obj
 }
-export -f run_one
-export table out root limit
+export -f prove_one run_one
+export table out root limit proof_limit
 export CCACHE_DIR=${CCACHE_DIR:-$root/build/ccache}
 
 # Pick the rows of this run
@@ -92,16 +150,17 @@ for id in $ids; do rm -f "$out/$id.result"; done
 echo "$ids" | grep . | xargs -r -P "$jobs" -n 1 bash -c 'run_one "$1"; cat "$out/$1.result"' _ || true
 
 # Summarize
-killed=0; survived=0; waived=0; other=0
+killed=0; equivalent=0; survived=0; waived=0; other=0
 for id in $ids; do
   line=$(cat "$out/$id.result" 2>/dev/null || echo "$id NO-RESULT")
   case $(echo "$line" | awk '{ print $2 }') in
     KILLED) killed=$((killed + 1)) ;;
+    EQUIVALENT) equivalent=$((equivalent + 1)) ;;
     SURVIVED) if [[ $line == *"(waived:"* ]]; then waived=$((waived + 1)); else survived=$((survived + 1)); fi ;;
     *) other=$((other + 1)) ;;
   esac
 done
-echo "mutants: $killed killed, $survived survived, $waived waived, $other not run to a verdict (build error, time-out or gone)"
+echo "mutants: $killed killed, $equivalent proved equivalent, $survived survived, $waived waived, $other not run to a verdict (build error, time-out or gone)"
 if [ "$survived" -gt 0 ] || [ "$other" -gt 0 ] || [ "$waived" -gt 2 ]; then
   exit 1
 fi
