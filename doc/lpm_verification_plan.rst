@@ -76,7 +76,7 @@ Checks
 
 The scoreboard records every accepted key with its tag, table, address, acceptance cycle and the newest model version in force. Every result must carry the tag of the oldest outstanding key and equal the model's outcome for one of the versions the key may see. Hit, next hop and both error flags are compared exactly.
 
-The versions a key may see run from the one in force when it was accepted to the newest one issued when its result left. A version published by a ``COMMIT`` is in force for keys accepted after its write response. A version published by a root write is in force for keys accepted after the write's acceptance cycle, and a key accepted in or before that cycle must see the older version, because the root register is latched at acceptance.
+The versions a key may see run from the one in force when it was accepted to the newest one issued when its result left. A version published by a ``COMMIT`` is in force for keys accepted after its write response. A version published by a root write is in force for keys accepted after the write's acceptance cycle. A key of that table accepted in or before that cycle must see the older version, because the root register is latched at acceptance. A root write of another table leaves the key's window open, so a later commit can still reach the key.
 
 The test stops at once on any of the following:
 
@@ -183,6 +183,27 @@ Each test is run with ``make BUILD=<dir> run-<test>`` and reads the case of the 
    * - ``lpm_update_long``
      - ``update_long``
      - A long random update sequence at 4,096 prefixes under traffic, with the word count and depths checked after every update
+   * - ``lpm_root_then_commit``
+     - ``root_then_commit``
+     - Thirty rounds, each a root publish of table 1 followed at once by an in-place commit of the table 0 leaf that holds a /32 route, then one drain. Three quarters of the keys fall inside that route, and neither keys nor results are stalled. A table 0 key accepted before the root write may return the leaf written after it. Fails unless a result could see a publish that followed a root write of another table
+   * - ``lpm_root_volley``
+     - ``root_volley``
+     - Twelve rounds, in each of which the new paths of all eight tables are written first, then the eight root writes follow back to back and one drain closes the round. Result ready 30%. Fails as ``lpm_root_then_commit`` does
+   * - ``lpm_publish_burst``
+     - ``publish_burst``
+     - 150 random updates over eight tables, where a drain is kept only ahead of a reclaim, so that in-place commits follow each other with lookups still in flight from the one before
+   * - ``lpm_parity_bits``
+     - ``parity_bits``
+     - Each of the 1,044 word bits flipped in a leaf of its own, with two keys aimed at each leaf. Leaves hold three results, so that most staging parts repeat from word to word and the load stays short
+   * - ``lpm_all_lengths_d7``
+     - ``all_lengths_d7``
+     - Prefixes of every length 0 to 128 on one address, chains on address 0, on the all-ones address and on either side of 8000::, and siblings one bit apart at every length, with every table at depth 7. Keys at every endpoint, one below and one above it, one bit away from a prefix, and at both ends of the address space
+   * - ``lpm_sparse_d7``
+     - ``sparse_d7``
+     - Tables of one or two prefixes built at depths 7, 6, 2 and 1, so that most nodes hold no key
+   * - ``lpm_rewrite_storm``
+     - ``rewrite_storm``
+     - The first and the middle word of each level of four depth-7 tables are rewritten twelve times under traffic, alternately as the builder wrote them and as an equivalent word with one key stored twice, the keys out of order, random unused fields and random next hops in miss results. Each round also poisons 64 free words, and write address and data are delayed apart. Every result must match the unchanged tables
    * - ``lpm_throughput``
      - ``full_one``
      - 20,000 lookups, no stalls. Target at most 8.6 cycles per lookup
@@ -411,7 +432,7 @@ The LPM builds count coverage per instance, so each pass of a generate loop is a
 
 The other covers of the engine (``ctx_ring_full``, ``ctx_depth_zero_key``, ``walk_all_walking``, ``walk_ram_busy``, ``walk_depth_done`` for depths 1 to 7, ``host_commit``, ``host_root_write``, ``host_last_stage_write`` and ``axi_read_write_together``) are counted as a total and must be hit as well.
 
-``kac_lpm_tb_cover`` also counts some of its points, and the following tests fail when their point was never hit.
+``kac_lpm_tb_cover`` and the scoreboard also count some points, and the following tests fail when their point was never hit.
 
 .. list-table::
    :header-rows: 1
@@ -431,10 +452,14 @@ The other covers of the engine (``ctx_ring_full``, ``ctx_depth_zero_key``, ``wal
      - ``lpm_flow_reset_in_flight``
    * - ``lpm_depths``
      - ``lpm_walk_depth_0`` to ``lpm_walk_depth_7``
-   * - ``lpm_parity``
+   * - ``lpm_parity``, ``lpm_key_order``, ``lpm_parity_bits``
      - ``lpm_err_parity_result``
    * - ``lpm_format_kind``, ``lpm_format_ptr``
      - ``lpm_err_format_result``
+   * - ``lpm_regs_512``
+     - Write address and data offered in different cycles, counted by the testbench
+   * - ``lpm_root_then_commit``, ``lpm_root_volley``
+     - A result whose versions ran past a root write of another table to a later publish, counted by the scoreboard
 
 Proofs
 ------
@@ -457,6 +482,11 @@ Proofs
 
 The cover tasks reach a full ring, a ring wrap, every context done with the result bus stalled, a commit in the cycle a read of the same word would be granted, and a depth-7 walk that waited on a commit and on an older walk.
 
+Mutants
+-------
+
+``make mutants`` runs the engine's rows (M33 to M62) as the section "Mutants" of the Kerry-ACL verification plan describes. M41 sets the reset value of ``last_q`` in ``kac_lpm_node`` to one and survives its test, because ``last_q`` is reloaded on every clock and each use of it is gated by ``valid_q``, which resets to zero. The row names the proof ``dv/mutants/equiv/kac_lpm_node_last.eqy``, which ``make mutants`` runs. It compares the whole unit, matched at its ports only, by PDR in about 15 s on one core. Its harness (``kac_lpm_node_sizes.sv``) holds the unit at the full 2,048 node words and at the 512 words of the layout and the 512-word tests, where the pointer range check also reads ``last_q``.
+
 Gate level
 ----------
 
@@ -470,14 +500,14 @@ To run one test by hand from the repository root, use for example::
    build/lpm/obj/Vkac_lpm_tb +verilator+rand+reset+2 +verilator+seed+1 +test=lpm_random \
      +case=build/lpm_cases/random +shuffle +key_stall=20 +sink_ready=50
 
-Other plusargs are ``+max_cycles=<n>`` (default 5,000,000), past which the watchdog fails the test, ``+axi_fast``, which removes the host stalls, and ``+perf``, ``+figure``, ``+target`` and ``+lookups`` for the performance tests. ``dv/tb/lpm_tests.mk`` gives each test its case and plusargs.
+Other plusargs are ``+max_cycles=<n>`` (default 5,000,000), past which the watchdog fails the test, ``+axi_fast``, which removes the host stalls, ``+axi_split``, which delays write address and data apart, and ``+perf``, ``+figure``, ``+target`` and ``+lookups`` for the performance tests. ``dv/tb/lpm_tests.mk`` gives each test its case and plusargs.
 
 Readings of the specification
 -----------------------------
 
 Where the interface specification leaves room, the testbench takes the following readings.
 
-* A key accepted in the cycle of a root write uses the old root register, so it may not see any version published by that write or later.
+* A key accepted in the cycle of a root write of its own table uses the old root register, so it may not see any version published by that write or later. A root write of another table does not limit the versions the key may see.
 * A lookup that reaches a poisoned word after its drain is a fault of the block, because the drain epoch must not reach the publish epoch while such a lookup is still reading.
 * ``key_ready_o`` may be high with eight keys outstanding only in a cycle where a result leaves.
 * The staging registers keep their contents across a reset. After a staging write cut off by reset the testbench stages every part again.
@@ -485,4 +515,4 @@ Where the interface specification leaves room, the testbench takes the following
 Not covered
 -----------
 
-The cases never publish twice into one subtree within one drain, because the specification leaves that result undefined. The pointer-range format check cannot fire in the 2,048-word build, so it is tested only on the 512-word build.
+The cases never publish twice into one subtree within one drain where the first publish frees words, because the specification leaves that result undefined. Publishes that free no word follow each other without a drain in ``lpm_publish_burst``. The pointer-range format check cannot fire in the 2,048-word build, so it is tested only on the 512-word build.

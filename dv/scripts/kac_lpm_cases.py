@@ -59,8 +59,11 @@ The initial load is every node line, then for each table its add lines, a
 default line, publish and its root line. An update is its model changes, its
 new words, publish, the publishing write, drain, free and stats. A publish
 with no pending change (a repack of three leaves into two, or a root write
-that changes nothing) makes a new model version equal to the old one. Keys
-may start at 'mark traffic', and 'mark end' closes every script. Other marks:
+that changes nothing) makes a new model version equal to the old one. In
+root_then_commit and root_volley several publishes of different tables share
+one drain, and publish_burst keeps a drain only where a free line follows it.
+Keys may start at 'mark traffic', and 'mark end' closes every script. Other
+marks:
 
   mark wrap              Step the commit epoch with root rewrites that
                          change nothing (each root register written with
@@ -297,14 +300,16 @@ def write_case(out, name, title, builder, keys, expects, detail=""):
 
 
 def static(out, name, title, sets, keys, depths=None, defaults=None,
-           node_words=kt.NODE_WORDS, inject=None, high_first=(), before_traffic=None):
+           node_words=kt.NODE_WORDS, inject=None, high_first=(), before_traffic=None,
+           fill=kt.FANOUT):
     """Load the tables once, check them and write a case without updates.
 
     inject(builder) writes corrupted words and returns the flag that each of
-    them must raise and extra keys aimed at them.
+    them must raise and extra keys aimed at them. fill is the number of
+    entries in each node of the bulk load.
     """
     builder = kt.Builder(node_words, defaults=defaults)
-    builder.load(sets, depths, high_first=high_first)
+    builder.load(sets, depths, fill=fill, high_first=high_first)
     faults = {}
     if inject:
         faults, extra = inject(builder)
@@ -838,10 +843,12 @@ def finish_updates(out, name, title, builder, keys, extra=""):
 
 
 def random_updates(out, name, title, sets, count, keys_count, target=None, defaults=0.0,
-                   reserve=kt.REPACK_RESERVE, full_every=1, forms=UPDATE_FORMS, warmup=0):
+                   reserve=kt.REPACK_RESERVE, full_every=1, forms=UPDATE_FORMS, warmup=0,
+                   needed_drains=False):
     """Write a case of count random updates, drawn in a first pass and checked in a second.
 
     The first warmup updates only shape the tables that the case then loads.
+    With needed_drains, only the drains that come before a reclaim are kept.
     """
     draft = kt.Builder()
     draft.checking = False
@@ -869,8 +876,33 @@ def random_updates(out, name, title, sets, count, keys_count, target=None, defau
     if builder.updates != draft.updates - done:
         raise CaseError(f"{name}: {builder.updates} publishes on replay, "
                         f"{draft.updates - done} drawn")
-    finish_updates(out, name, title, builder, keys,
-                   f", after {warmup} updates to shape the load" if warmup else "")
+    extra = f", after {warmup} updates to shape the load" if warmup else ""
+    if needed_drains:
+        dropped = drop_drains(builder.script)
+        if dropped < count // 4:
+            raise CaseError(f"{name}: only {dropped} drains could be dropped")
+        extra += f", {dropped} drains dropped"
+    finish_updates(out, name, title, builder, keys, extra)
+
+
+def drop_drains(script):
+    """Remove every drain that no reclaim follows, and return how many went.
+
+    A publish that frees no word needs no drain before the next publish, so
+    the publishes that remain meet lookups that started before the last one.
+    """
+    kept = []
+    dropped = 0
+    lines = script.lines
+    for index, line in enumerate(lines):
+        if line == "drain":
+            following = next((text for text in lines[index + 1:] if not text.startswith("#")), "")
+            if not following.startswith("free"):
+                dropped += 1
+                continue
+        kept.append(line)
+    script.lines = kept
+    return dropped
 
 
 def case_update_mix(out):
@@ -1100,6 +1132,298 @@ def case_reset_traffic(out):
                "rewritten", builder, keys, expects)
 
 
+# Harder cases
+
+
+def place_plan(builder, plan):
+    """Write the new words of a planned update, before its publish."""
+    if plan.publish == "node":
+        builder.place(plan.root, False)
+    elif plan.root is not None and plan.root.addr is None:
+        builder.place(plan.root, True)
+
+
+def publish_plan(builder, plan):
+    """Write the model changes and the publishing write of a placed update, with no drain."""
+    state = builder.tables[plan.table]
+    check = builder.checks[plan.table]
+    script = builder.script
+    for kind, prefix in plan.changes:
+        if kind == "add":
+            script.add(plan.table, prefix)
+        elif kind == "del":
+            script.delete(plan.table, prefix)
+        elif kind == "set":
+            script.set_hop(plan.table, prefix)
+        else:
+            script.default(plan.table, prefix)
+        if builder.checking:
+            check.change(kind, prefix)
+    state.prefixes = plan.prefixes
+    state.lows = plan.lows
+    state.lengths = plan.lengths
+    state.default = plan.default
+    state.starts, state.results = plan.starts, plan.results
+    script.publish()
+    if plan.publish == "node":
+        builder.write(plan.root)
+        if plan.parent is None:
+            state.root = plan.root
+        else:
+            plan.parent.slots[plan.index] = plan.root
+    else:
+        state.root = plan.root
+        state.depth = plan.depth
+        builder.roots[plan.table] = state.value()
+        script.root(plan.table, builder.roots[plan.table])
+    builder.updates += 1
+
+
+def reclaim(builder, plans, where):
+    """Drain once after several publishes and reclaim every word that they freed."""
+    builder.script.drain()
+    freed = sorted(addr for plan in plans for addr in plan.freed)
+    if freed:
+        builder.script.free(freed)
+        for addr in freed:
+            builder.image[addr] = kt.POISON
+        builder.memory.give(freed)
+    if builder.checking:
+        builder.check_all(where)
+    builder.stats()
+
+
+def case_root_then_commit(out):
+    name = "root_then_commit"
+    hot = net("3fff:1234::/32", 0x0A0A)
+    table0 = [prefix for prefix in kp.random_set(f"{name}-0", 400)
+              if (prefix.value, prefix.length) != (hot.value, hot.length)]
+    sets = {0: table0 + [hot], 1: kp.random_set(f"{name}-1", 150)}
+    rng = random.Random(name)
+    keys = [(0, kp.key_inside(rng, hot)) for _ in range(1500)]
+    keys += kp.draw_keys(f"{name}-keys", sets, 500)
+    builder = load_for_updates(sets, keys, depths={0: kt.MAX_DEPTH})
+
+    # Each round publishes table 1 by its root, then at once a leaf of table 0 in place, and
+    # only then drains. A table 0 key accepted before the root write may read the new leaf.
+    for index in range(30):
+        changes = mixed_changes(rng, builder, 1, f"{name}-{index}", 0, 0, 1)
+        root_plan = builder.plan(1, changes, "root")
+        place_plan(builder, root_plan)
+        hop = builder.tables[0].prefixes[(hot.value, hot.length)]
+        leaf_plan = builder.plan(0, [("set", hot._replace(hop=hop ^ 0x0F0F))])
+        if leaf_plan.publish != "node" or not leaf_plan.root.leaf or leaf_plan.fresh:
+            raise CaseError(f"{name}: the table 0 publish is not an in-place leaf commit")
+        publish_plan(builder, root_plan)
+        publish_plan(builder, leaf_plan)
+        reclaim(builder, [root_plan, leaf_plan], f"round {index}")
+    finish_updates(out, name, "a root publish of table 1, then at once an in-place leaf "
+                   "publish of table 0", builder, keys)
+
+
+def case_root_volley(out):
+    name = "root_volley"
+    sets = {table: kp.random_set(f"{name}-{table}", 150) for table in range(kt.TABLES)}
+    depths = {table: kt.MAX_DEPTH for table in range(0, kt.TABLES, 2)}
+
+    # Write the new paths of all eight tables first, then their eight root writes back to back
+    # and one drain, which the update rules allow because each write publishes its own table
+    def rounds(builder, rng, _):
+        for index in range(12):
+            plans = []
+            for table in rng.sample(range(kt.TABLES), kt.TABLES):
+                changes = mixed_changes(rng, builder, table, f"{name}-{index}-{table}",
+                                        rng.randint(0, 2), rng.randint(0, 1), 1)
+                if rng.random() < 0.1:
+                    changes.append(("default", rng.getrandbits(16)))
+                try:
+                    plan = builder.plan(table, changes, "root")
+                except (kt.BuildError, kt.NoRoom):
+                    continue
+                place_plan(builder, plan)
+                plans.append(plan)
+            for plan in plans:
+                publish_plan(builder, plan)
+                yield plan.table, plan.changes, "root", None
+            reclaim(builder, plans, f"volley {index}")
+
+    directed_updates(out, name, "root publishes of eight tables back to back, then one drain",
+                     sets, rounds, 2000, depths=depths)
+
+
+def case_publish_burst(out):
+    sets = kp.spread("publish_burst", 1600, range(kt.TABLES))
+    random_updates(out, "publish_burst", "random updates with no drain after a publish that "
+                   "frees nothing, so in-place publishes follow each other", sets, 150, 2000,
+                   defaults=0.04, full_every=10, forms=(("auto", 1.0),), needed_drains=True)
+
+
+def case_parity_bits(out):
+    name = "parity_bits"
+    sets = kp.spread(name, 1700, range(kt.TABLES))
+    rng = random.Random(name)
+
+    # Flip word bit b in leaf b alone. Thin leaves leave most staging parts unchanged from one
+    # word to the next, which keeps the load short.
+    def inject(builder):
+        leaves = []
+        for table in range(kt.TABLES):
+            depth = builder.tables[table].depth
+            leaves += [(table, item) for item in builder.nodes_at(table, depth - 1)]
+        rng.shuffle(leaves)
+        if len(leaves) < kt.WORD_BITS:
+            raise CaseError(f"{name}: {len(leaves)} leaves for {kt.WORD_BITS} bits")
+        faults = {}
+        extra = []
+        for bit, (table, (node, lower, upper)) in enumerate(leaves[:kt.WORD_BITS]):
+            builder.write_raw(node.addr, kt.flip(builder.image[node.addr], bit))
+            faults[node.addr] = kt.PARITY
+            extra += range_keys(rng, table, lower, upper, 2)
+        return faults, extra
+
+    keys = kp.draw_keys(f"{name}-keys", sets, 500)
+    static(out, name, "each of the 1,044 word bits flipped in a leaf of its own", sets, keys,
+           inject=inject, fill=3)
+
+
+def every_length(addr, hop):
+    """Return a prefix of every length 0 to 128 on one address."""
+    return [kp.make(addr & kp.mask(length), length, (hop + length) & 0xFFFF)
+            for length in range(kp.ADDR_BITS + 1)]
+
+
+def sibling_pairs(addr, hop):
+    """Return for each length 1 to 128 the prefix on addr and its sibling one bit apart."""
+    pairs = []
+    for length in range(1, kp.ADDR_BITS + 1):
+        other = addr ^ (1 << (kp.ADDR_BITS - length))
+        pairs.append(kp.make(addr & kp.mask(length), length, (hop + 2 * length) & 0xFFFF))
+        pairs.append(kp.make(other & kp.mask(length), length, (hop + 2 * length + 1) & 0xFFFF))
+    return pairs
+
+
+def distinct(prefixes):
+    found = {}
+    for prefix in prefixes:
+        found.setdefault((prefix.value, prefix.length), prefix)
+    return list(found.values())
+
+
+def corner_keys(name, sets, count):
+    """Keys at every endpoint, one bit away from the first prefixes, and at the address ends."""
+    keys = []
+    for table, prefixes in sets.items():
+        keys += kp.boundary_keys(table, prefixes)
+        for prefix in prefixes[:16]:
+            keys += [(table, prefix.value ^ (1 << bit)) for bit in range(0, kp.ADDR_BITS, 7)]
+    for table in range(kt.TABLES):
+        keys += [(table, 0), (table, kp.ALL_ONES), (table, 1 << 127), (table, (1 << 127) - 1)]
+    keys += kp.draw_keys(f"{name}-keys", sets, count, tables=range(kt.TABLES))
+    return interleave(f"{name}-order", dict.fromkeys(keys))
+
+
+def case_all_lengths_d7(out):
+    name = "all_lengths_d7"
+    rng = random.Random(name)
+    top = kp.ALL_ONES
+    half = 1 << 127
+    sets = {
+        0: every_length(rng.getrandbits(kp.ADDR_BITS), 0x1000),
+        1: every_length(top, 0x2000),
+        2: every_length(0, 0x3000),
+        3: distinct(every_length(half, 0x4000) + every_length(half - 1, 0x4100)),
+        4: distinct([prefix for _ in range(3)
+                     for prefix in every_length(rng.getrandbits(kp.ADDR_BITS),
+                                                rng.getrandbits(16))]),
+        5: [kp.make(addr & kp.mask(length), length, length) for length in range(129)
+            for addr in [rng.getrandbits(kp.ADDR_BITS)]],
+        6: distinct(sibling_pairs(rng.getrandbits(kp.ADDR_BITS), 0x6000)
+                    + sibling_pairs(top, 0x6400) + sibling_pairs(0, 0x6800)),
+        7: [kp.make(0, 128, 0x7001), kp.make(1, 128, 0x7002), kp.make(0, 127, 0x7003),
+            kp.make(top, 128, 0x7004), kp.make(top - 1, 127, 0x7005),
+            kp.make(top - 1, 128, 0x7006), kp.make(half - 1, 128, 0x7007),
+            kp.make(half, 128, 0x7008), kp.make(half, 1, 0x7009), kp.make(0, 1, 0x700A),
+            kp.make(0, 0, 0x700B), kp.make(top & kp.mask(64), 64, 0x700C),
+            kp.make(0, 64, 0x700D), kp.make(top & kp.mask(2), 2, 0x700E)],
+    }
+    depths = {table: kt.MAX_DEPTH for table in sets}
+    static(out, name, "every length 0 to 128 on one address, chains at both ends of the "
+           "address space and siblings one bit apart, all at depth 7", sets,
+           corner_keys(name, sets, 1000), depths=depths)
+
+
+def case_sparse_d7(out):
+    sets = {
+        0: [net("::/0", 0x0100)],
+        1: [net("2001:db8::1/128", 0x0101)],
+        2: [net("8000::/1", 0x0102)],
+        3: [kp.make(kp.ALL_ONES, 128, 0x0103)],
+        4: [net("::/128", 0x0104), net("::/0", 0x0105)],
+        6: [net("::/0", 0x0106)],
+        7: [net("2001:db8::/32", 0x0107), net("2001:db8::/48", 0x0108)],
+    }
+    depths = {0: 7, 1: 7, 2: 7, 3: 7, 4: 6, 6: 1, 7: 2}
+    defaults = {table: 0xE000 + table for table in range(kt.TABLES)}
+    static(out, "sparse_d7", "tables of one or two prefixes stretched to depth 7, so that "
+           "nodes hold no key", sets, corner_keys("sparse_d7", sets, 1000), depths=depths,
+           defaults=defaults)
+
+
+def equivalent(rng, node):
+    """Encode a node again so that every address gets the same branch.
+
+    One key is stored twice with a slot after it that no address selects,
+    the stored next hop of every miss is random, and the keys are shuffled
+    with random unused fields.
+    """
+    keys = list(node.keys)
+    if node.leaf:
+        values = [slot if slot & kt.HIT else rng.getrandbits(kp.HOP_BITS) for slot in node.slots]
+    else:
+        values = [child.addr for child in node.slots]
+    # Leave a single key alone, since scramble must find an order of the keys that is not sorted
+    if 1 < len(keys) < kt.NODE_KEYS:
+        index = rng.randrange(len(keys))
+        keys.insert(index + 1, keys[index])
+        values.insert(index + 1, rng.getrandbits(kt.SLOT_BITS) if node.leaf else values[0])
+    kind = kt.KIND_LEAF if node.leaf else kt.KIND_INTERNAL
+    return scramble(rng, kt.encode(kind, keys, values))
+
+
+def case_rewrite_storm(out):
+    name = "rewrite_storm"
+    sets = {table: kp.random_set(f"{name}-{table}", 300) for table in range(4)}
+    keys = kp.draw_keys(f"{name}-keys", sets, 1500)
+    builder = load_for_updates(sets, keys, depths={table: kt.MAX_DEPTH for table in sets})
+    expects = [builder.expect_key(table, addr) for table, addr in keys]
+
+    # Take the first and a middle node of every level of every table
+    hot = {}
+    for table in sets:
+        for level in range(kt.MAX_DEPTH):
+            nodes = builder.nodes_at(table, level)
+            for node, _, _ in (nodes[0], nodes[len(nodes) // 2]):
+                hot[node.addr] = node
+    free = sorted(set(range(builder.node_words)) - builder.memory.used)
+    rng = random.Random(name)
+
+    # Rewrite every hot word in random order, then poison a burst of free words
+    for index in range(12):
+        for node in rng.sample(list(hot.values()), len(hot)):
+            word = equivalent(rng, node) if index % 2 == 0 else node.word()
+            builder.write_raw(node.addr, word)
+        if index < 2:
+            builder.check_all(f"{name} round {index}")
+        builder.script.free(rng.sample(free, 64))
+    builder.check_all(f"{name} end")
+    if any(builder.expect_key(table, addr) != expect
+           for (table, addr), expect in zip(keys, expects)):
+        raise CaseError(f"{name}: a rewrite changed the outcome of a key")
+    builder.script.mark("end")
+    write_case(out, name, "hot live words rewritten between equivalent encodings under "
+               "traffic", builder, keys, expects, f", {len(hot)} hot words")
+
+
 CASES = {
     "regs": case_regs,
     "empty": case_empty,
@@ -1127,6 +1451,13 @@ CASES = {
     "drain_stalled": case_drain_stalled,
     "reset_commit": case_reset_commit,
     "update_long": case_update_long,
+    "root_then_commit": case_root_then_commit,
+    "root_volley": case_root_volley,
+    "publish_burst": case_publish_burst,
+    "parity_bits": case_parity_bits,
+    "all_lengths_d7": case_all_lengths_d7,
+    "sparse_d7": case_sparse_d7,
+    "rewrite_storm": case_rewrite_storm,
 }
 
 

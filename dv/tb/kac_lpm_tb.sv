@@ -191,7 +191,7 @@ module kac_lpm_tb #(
 
   int version_done = 0;
   int version_issued = 0;
-  bit by_root[int];
+  int root_table[int];
   longint root_cycle[int];
   bit root_armed = 1'b0;
   int root_armed_version = 0;
@@ -216,6 +216,7 @@ module kac_lpm_tb #(
   int parity_results = 0;
   int format_results = 0;
   int publish_spans = 0;
+  int other_root_spans = 0;
   int max_outstanding = 0;
   longint first_accept = -1;
   longint last_result = -1;
@@ -229,12 +230,14 @@ module kac_lpm_tb #(
                      entry.addr, entry.tag);
   endfunction
 
-  // Newest version a key may see: a root publish after its acceptance cycle hides the rest
+  // Newest version a key may see. A root publish of the key's own table in or after its
+  // acceptance cycle hides the rest, while a root write of another table leaves the key's table
+  // as it was, so later commits into that table stay visible.
   function automatic int version_limit(pending_t entry);
     int limit;
     limit = version_issued;
     for (int version = entry.version_lo + 1; version <= version_issued; version++) begin
-      if (by_root.exists(version)) begin
+      if (root_table.exists(version) && root_table[version] == entry.table_id) begin
         if (!root_cycle.exists(version) || root_cycle[version] >= entry.cycle) begin
           limit = version - 1;
           break;
@@ -242,6 +245,16 @@ module kac_lpm_tb #(
       end
     end
     return limit;
+  endfunction
+
+  // A root publish of another table inside the window, with a later version after it
+  function automatic bit crosses_other_root(pending_t entry);
+    int limit;
+    limit = version_limit(entry);
+    for (int version = entry.version_lo + 1; version < limit; version++) begin
+      if (root_table.exists(version) && root_table[version] != entry.table_id) return 1'b1;
+    end
+    return 1'b0;
   endfunction
 
   // Check a result against every version the key may see
@@ -325,6 +338,7 @@ module kac_lpm_tb #(
                want
                ));
         if (version_issued > entry.version_lo) publish_spans++;
+        if (crosses_other_root(entry)) other_root_spans++;
       end
 
       // Accepted key with the version in force
@@ -499,8 +513,9 @@ module kac_lpm_tb #(
     end
   endtask
 
-  // The version that a publishing write puts in force
-  function automatic int issue_publish(int from_slot, logic [LpmTables-1:0] tables, bit root);
+  // The version that a publishing write puts in force, with the table of a root write
+  function automatic int issue_publish(int from_slot, logic [LpmTables-1:0] tables, bit root,
+                                       int table_id);
     int version;
     foreach (pending_q[idx]) begin
       if (newest + 1 - pending_q[idx].version_lo >= VersionSlots)
@@ -509,7 +524,7 @@ module kac_lpm_tb #(
     end
     version = publish_tables(from_slot, tables);
     if (root) begin
-      by_root[version] = 1'b1;
+      root_table[version] = table_id;
       root_armed_version = version;
       root_armed = 1'b1;
     end
@@ -552,7 +567,7 @@ module kac_lpm_tb #(
     version  = 0;
     if (publish) begin
       if (wait_full_at_publish) wait_ring_full();
-      version = issue_publish(WorkSlot, '1, root);
+      version = issue_publish(WorkSlot, '1, root, table_id);
       publish_pending = 1'b0;
     end
     host_write(addr, data, exp_resp, cut);
@@ -771,7 +786,7 @@ module kac_lpm_tb #(
     int version;
     bit cut;
     for (int t = 0; t < LpmTables; t++) begin
-      version = issue_publish(from_slot, LpmTables'(1) << t, 1'b1);
+      version = issue_publish(from_slot, LpmTables'(1) << t, 1'b1, t);
       host_write(root_reg(t), root_shadow[t], LpmRespOkay, cut);
       finish_publish(version, cut);
       if (cut) fail("root rewrite cut off by reset");

@@ -46,7 +46,9 @@
         end
       end
     join
-    if (publishes > 0) $display("[%0d] %0d results spanned a publish", cycle, publish_spans);
+    if (publishes > 0)
+      $display("[%0d] %0d results spanned a publish, %0d a root publish of another table", cycle,
+               publish_spans, other_root_spans);
   endtask
 
   //--------------------------------------------------------------------------
@@ -303,8 +305,8 @@
     flips = 0;
     while ((u_cover.root_write_at_key < 3 || flips % 2 != 0) && flips < 400) begin
       wait_ring_full();
-      version =
-          issue_publish(flips % 2 == 0 ? SavedSlot : WorkSlot, LpmTables'(1) << table_id, 1'b1);
+      version = issue_publish(flips % 2 == 0 ? SavedSlot : WorkSlot, LpmTables'(1) << table_id,
+                              1'b1, table_id);
       host_write(root_reg(table_id), flips % 2 == 0 ? old_root : new_root, LpmRespOkay, cut);
       finish_publish(version, cut);
       flips++;
@@ -721,7 +723,7 @@
           for (int trial = 0; trial < 7; trial++) begin
             from_slot = trial % 2 == 0 ? WorkSlot : SavedSlot;
             stage_word(trial % 2 == 0 ? new_word : old_word);
-            if (publishing) void'(issue_publish(from_slot, '1, 1'b0));
+            if (publishing) void'(issue_publish(from_slot, '1, 1'b0, 0));
             reset_during_commit(addr, trial);
             restore_roots(from_slot);
             seen = results;
@@ -811,7 +813,7 @@
           if (u_cover.depth_hits[depth] == 0) fail($sformatf("no result at depth %0d", depth));
         end
       end
-      "lpm_parity", "lpm_key_order": begin
+      "lpm_parity", "lpm_key_order", "lpm_parity_bits": begin
         if (u_cover.parity_results == 0) fail("no result with a parity error");
       end
       "lpm_format_kind", "lpm_format_ptr": begin
@@ -820,6 +822,10 @@
       "lpm_drain_stalled": if (u_cover.ring_full == 0) fail("the ring was never full");
       "lpm_regs_512": begin
         if (split_offers == 0) fail("write address and data were never offered apart");
+      end
+      "lpm_root_then_commit", "lpm_root_volley": begin
+        if (other_root_spans == 0)
+          fail("no result could see a publish that followed a root write of another table");
       end
       default: ;
     endcase
