@@ -1,6 +1,6 @@
 # Kerry-ACL
 
-Kerry-ACL holds two blocks for one 25 Gb/s port, written in SystemVerilog: the packet classifier `kac_top`, released as 1.0, and its companion, the IPv6 longest-prefix-match engine `kac_lpm_top`, which is complete at its top level and not yet released (see [LPM engine](#lpm-engine)).
+Kerry-ACL holds two blocks for one 25 Gb/s port, written in SystemVerilog: the packet classifier `kac_top`, first released as 1.0, and its companion, the IPv6 longest-prefix-match engine `kac_lpm_top` (see [LPM engine](#lpm-engine)). This is release 1.1, the first to contain the LPM engine. The classifier is unchanged from 1.0 apart from its `VERSION` register and the AXI4-Lite slave that it now shares with the LPM engine.
 
 The classifier is an algorithmic five-tuple packet classifier. It holds up to 4,096 IPv4 rules or 2,048 IPv6 rules, in any mix across eight run-time tables, and returns for each key the highest-priority matching rule with its 16-bit action. It uses no TCAM. An all-length Bloom filter holds every distinct source prefix, and each positive filter probe leads through a root table to a rule-priority trie built on destination prefixes, whose every node holds a complete rule.
 
@@ -25,11 +25,11 @@ The classifier is an algorithmic five-tuple packet classifier. It holds up to 4,
 - Hash: zlib's CRC-32 over the table ID, the masked source address and the length, four probes per cycle, k1 and k2 from the low and high 12 bits.
 - Hitless update: nodes, root entries and filter words are staged and committed one word at a time through a 32-bit AXI4-Lite port, published with one write, and reclaimed after a drain epoch shows that every earlier lookup has returned.
 - Parity on every node word and root entry, with a flagged default result on an error. Counters of lookups, hits, bound overruns and parity errors.
-- Version 1.0, which the `VERSION` register reads as 0x00010000.
+- Release 1.1, which the `VERSION` register reads as 0x00010001 (1.0 read 0x00010000).
 
 The ports, registers, table layouts, search order and update rules are specified in [doc/interface.rst](doc/interface.rst). The units are described in [doc/microarchitecture.rst](doc/microarchitecture.rst), the tests in [doc/verification_plan.rst](doc/verification_plan.rst) and the design review in [doc/design_review.rst](doc/design_review.rst). Software sees the block through the C header [sw/kac_regs.h](sw/kac_regs.h).
 
-## Layout
+## Repository
 
 | Folder | Contents |
 |---|---|
@@ -39,7 +39,7 @@ The ports, registers, table layouts, search order and update rules are specified
 | `dv/scripts/` | Classifier: table builder, rule-set generator, search model, CRC vectors. LPM engine: table builder, prefix generator and case writer (`kac_lpm_*.py`) |
 | `dv/tests/cases/` | Test inputs written by the project: the reference document's example rule set and the CRC vectors with their generator's name |
 | `dv/formal/` | SymbiYosys proofs of kac_rob, kac_walk, kac_lpm_ctx and kac_lpm_walk |
-| `dv/mutants/` | Mutant table and scripts |
+| `dv/mutants/` | Mutant table, its scripts and the eqy proofs of equivalent mutants |
 | `dv/coverage/` | Coverage exclusions and the report that checks the test plan's cover points |
 | `dv/gate/` | Reset check of the synthesized netlist from unknown state, and cell models for the netlist in Verilator |
 | `syn/` | Flow configuration, SDC, lint waivers, macro models, layout report |
@@ -48,13 +48,13 @@ The ports, registers, table layouts, search order and update rules are specified
 
 ## Build and test
 
-The tools are Verilator 5.052, slang, Yosys with `read_slang`, SymbiYosys with Yices, Icarus Verilog, Python 3 and the OpenROAD flow scripts with the ASAP7 platform. The test command is
+The tools are Verilator 5.052, slang, Yosys with `read_slang`, SymbiYosys with Yices and Bitwuzla, eqy, Icarus Verilog, Python 3 and the OpenROAD flow scripts with the ASAP7 platform. The test command is
 
 ```
 make ci
 ```
 
-which runs `make lint`, `make test`, `make elab`, `make coverage`, `make formal` and `make mutants` in turn on both blocks, and took 46 minutes in `.ci/run` on eight cores while a layout ran beside it on two (test 9.5 minutes, coverage 10, formal 2, mutants 19.5). `.ci/run` installs the Debian packages that the flow needs, checks the tools and calls `make ci`. Other targets:
+which runs `make lint`, `make test`, `make elab`, `make coverage`, `make formal` and `make mutants` in turn on both blocks, and took 56 minutes in `.ci/run` limited to four cores while two layouts ran beside it (test 19 minutes, coverage 20, formal 3, mutants 14). `.ci/run` installs the Debian packages that the flow needs, checks the tools and calls `make ci`. Other targets:
 
 | Target | What it does |
 |---|---|
@@ -63,7 +63,7 @@ which runs `make lint`, `make test`, `make elab`, `make coverage`, `make formal`
 | `make elab` | Yosys reads each block whole, in its simulation and macro builds, and fails on an unintended latch, a combinational loop, or an undriven or multiply driven net |
 | `make coverage` | Line and branch coverage per unit, and every cover point of each block's verification plan, counted per group |
 | `make formal` | SymbiYosys proofs of kac_rob, kac_walk, kac_lpm_ctx and kac_lpm_walk, each with a cover task |
-| `make mutants` | Runs the rows of the mutant table `dv/mutants/mutants.tsv` whose `ci` column is yes |
+| `make mutants` | Runs the rows of the mutant table `dv/mutants/mutants.tsv` whose `ci` column is yes, and runs the eqy proof that a surviving row names (`dv/mutants/equiv/`) |
 | `make synth` | Full-size synthesis of both blocks on ASAP7 with cell counts per unit and slow-corner timing |
 | `make pnr` | Layout of each classifier unit with node memory reduced to 512 words, and of the LPM engine whole with 512 node words, and the sign-off table. Not part of CI |
 | `make gate-test` | `example13` on the netlist of `make synth` with the ASAP7 cell models and the project's macro models. Not part of CI |
@@ -91,11 +91,11 @@ Each figure below was measured by the make target named beside it, on the full-s
 | Layout of each unit at 320 MHz, node memory reduced to 512 words: routing, DRC, setup and hold at WC and BC | every net routed, no DRC violation, no negative slack | 8 of 8 units clean | `make pnr` |
 | Gate-level run of `example13` on the synthesized netlist, and control outputs known after reset from unknown state | pass | both pass on the full-size netlist | `make gate-test`, `make gate-reset` |
 | SRAM bits per IPv4 rule at 4,096 rules (filter, root table and nodes, words times width) | at most 260 | 259.25 | array sizes of `rtl/kac_pkg.sv` |
-| Tests of both blocks | all pass, and every figure meets its target | 70 passed, 6 failed, the 6 being the classifier's missed targets listed as known issues (5 unit testbenches, 44 classifier and 27 LPM top-level tests) | `make test` |
+| Tests of both blocks | all pass, and every figure meets its target | 80 passed, 6 failed, the 6 being the classifier's missed targets listed as known issues (5 unit testbenches, 44 classifier and 37 LPM top-level tests) | `make test` |
 | Line and branch coverage per unit | at least 90% | 96.8% to 100% lines, 99.2% to 100% branches | `make coverage` |
 | Cover points of the test plan | every point hit | 50 of 50 in five groups | `make coverage` |
 | Proofs | proved | kac_rob and kac_walk proved by k-induction at reduced sizes (kac_rob 8 result slots, kac_walk 4 pool entries, 4 node words per bank and 3 contexts), and all 15 cover statements reached | `make formal` |
-| Mutants | every mutant killed, at most two waived | 28 killed, 2 waived as equivalent (rows M01 to M32, one row having left the table when its line moved into the shared AXI4-Lite slave) | `make mutants` |
+| Mutants | every mutant killed or proved equivalent, at most two waived | 28 killed, 2 proved equivalent by eqy (M21, M30), none waived (rows M01 to M32, one row having left the table when its line moved into the shared AXI4-Lite slave) | `make mutants` |
 
 Cells per unit from `make synth` on the current RTL: kac_walk 15,402, kac_hash 10,050, kac_match 7,525, kac_bloom 5,237, kac_reg 4,949 (with kac_axil_slave), kac_root 2,661, kac_keyq 1,335, kac_rob 913. At release 1.0 the same target gave 48,678 cells and +212 ps. Since then kac_reg takes its host-port handshakes from the shared AXI4-Lite slave, and the counts of the other units moved by up to 233 cells with no change to their RTL. The macros are 14 fakeram7_2048x39, 2 fakeram7_64x256, 8 fakeram_32x46 and 19 fakeregfile_32x46. The key store, the trie-queue pool and the result slots use the register files. `make gate-test` and `make gate-reset` need the netlist of `make synth` (about 3 minutes) and then take about 4 minutes.
 
@@ -140,7 +140,7 @@ Features:
 - One node read per cycle with a three-cycle dependent read loop, so a lookup at depth D costs D cycles of the node memory.
 - Hitless update: node words are staged in 33 registers and committed one at a time, published with a root write or with a commit that rewrites one live node, and reclaimed once the drain epoch shows that every lookup that could read them has finished its reads. The drain epoch is not held back by results waiting on the result bus.
 - Parity over eight fixed slices of every node word, and format checks of the node kind against the level and, in builds with a smaller node memory, of the child pointer range. Either error returns the default next hop with its flag. Counters of lookups, hits, parity errors and format errors.
-- `VERSION` reads 0x00010100, the release in which the engine will first appear.
+- Release 1.1, which the `VERSION` register reads as 0x00010001, in the same format as the classifier's.
 
 The ports, registers, node word, search rule and update rules are specified in [doc/lpm_interface.rst](doc/lpm_interface.rst). The units are described in [doc/lpm_microarchitecture.rst](doc/lpm_microarchitecture.rst) and the tests in [doc/lpm_verification_plan.rst](doc/lpm_verification_plan.rst). The findings of the plan's review are rows L1 to L5 of [doc/design_review.rst](doc/design_review.rst). Software sees the engine through [sw/kac_lpm_regs.h](sw/kac_lpm_regs.h).
 
@@ -160,12 +160,12 @@ Each figure was measured by the make target named beside it on the full-size eng
 | Words and depth through 1,500 random updates with 151 repacks at 4,080 to 4,096 prefixes under traffic | at most 2,048 words, depth at most 7 | 1,888 to 1,891 words after every update, 1,900 at the peak, depth 5 | `make test` (`lpm_update_long`) |
 | Standard cells outside macros, full size | fewer than 20,000 | 16,336 | `make synth` |
 | Setup slack at the slow corner (WC), 320 MHz, synthesized netlist with ideal clocks | not negative | +1,170 ps worst | `make synth` |
-| Tests | all pass, and every figure meets its target | 27 of 27 top-level tests and `tb_kac_lpm_node` pass | `make test` |
+| Tests | all pass, and every figure meets its target | 37 of 37 top-level tests and `tb_kac_lpm_node` pass | `make test` |
 | Line and branch coverage per unit | at least 90% | 100% lines in every unit, 96.2% to 100% branches | `make coverage` |
 | Cover points of the LPM verification plan | every point hit | 59 of 59 in five groups | `make coverage` |
 | Proofs | proved | kac_lpm_ctx (eight contexts) and kac_lpm_walk (eight contexts, four node words) proved by k-induction, and every cover statement of both reached | `make formal` |
 | Gate-level run of `lpm_depths` on the synthesized full-size netlist, and control outputs known after reset from unknown state | pass | both pass | `make gate-lpm-test`, `make gate-lpm-reset` |
-| Mutants, 30 rows drawn across the LPM units and the shared AXI4-Lite slave (M33 to M62) | every mutant killed, at most two waived | 29 killed in CI. M41 survives as an equivalent mutant and is not run in CI (see the known issues) | `make mutants` |
+| Mutants, 30 rows drawn across the LPM units and the shared AXI4-Lite slave (M33 to M62) | every mutant killed or proved equivalent, at most two waived | 29 killed, M41 proved equivalent by eqy, none waived | `make mutants` |
 | Layout of `kac_lpm_top` whole at 320 MHz with 512 node words | every net routed, no DRC violation, no negative slack at WC and BC | not yet laid out | `make pnr` |
 
 Cells per unit from `make synth`: kac_lpm_ctx 5,771, kac_lpm_node 4,692, kac_lpm_reg 4,687 (with kac_axil_slave) and kac_lpm_walk 1,186, with the node memory in 27 fakeram7_2048x39 macros. The worst synthesized path runs from the head index of the context ring through the arbiter to the address pins of the 27 node-memory macros, driven by one gate before placement.
@@ -184,8 +184,9 @@ Each line is a missed target, a check not yet run, or a weakness that is known. 
 - Some formal cover statements of kac_rob (the watched lookup leaving after each refill collision) have no twin in simulation. The unit testbench `tb_kac_rob` forces the same timings and counts them.
 - The filter words carry no parity, as specified. A flipped filter bit makes the lookups that use it miss their rules without an error flag, and no test injects one.
 - A test that fails stops before it writes coverage, so the failing performance tests add nothing to `make coverage`.
-- LPM engine: it is not yet laid out, so it is not released. `make pnr` includes `kac_lpm_top` whole with 512 node words in ten fakeram7_256x256 macros. Its first run, on two cores, had global routing without overflow and +346 ps of setup slack after repair, and was still in detailed routing when this was written.
-- LPM engine: mutant M41 (the reset value of `last_q` in kac_lpm_node) survives. Every use of that register is gated by the stage's valid bit, which resets to zero, so the reset value never reaches a port. A SymbiYosys miter of the unit and its mutant, run once outside the repository, proved the step outputs equal at 512 and 2,048 words. The mutant table allows two waivers and the classifier's rows take both, so M41 is not run in CI and carries its reason in the table.
+- LPM engine: the layout target is missed. `make pnr` lays out `kac_lpm_top` whole with 512 node words in ten fakeram7_256x256 macros, and in two attempts detailed routing did not finish. Both placed the engine, built its clock tree and ended global routing with no overflow and no negative slack estimated from the global routes at WC (+346 ps and then +4.6 ps of setup, the second with +0.16 ps of hold). The first, with two threads, had done about 40% of the router's first iteration after two hours and was stopped. The second, with four threads beside a classifier layout, was killed by the machine's memory limit at 17.4 GB after 20 minutes of detailed routing, 10% into the first iteration. No routed DRC, slack or unrouted-net figure of the engine exists, so this release has no layout sign-off of the LPM engine.
+- Three mutants change only a reset value (M21, M30, M41) and survive their tests. `make mutants` proves each equivalent to the design with eqy's sby strategy. M21 is proved with every other register of kac_rob matched by name, and M30 on kac_walk_sched under a harness that lets only contexts allocated since reset request, which kac_walk meets but which the proof does not show.
 - LPM engine: the long update test holds 4,080 to 4,096 prefixes, not exactly 4,096, and its table was shaped by 4,000 earlier updates that the test does not replay. The table builder checks each update of the long sequence only in the address range of the rewritten node, and the whole table every 250 updates. The testbench checks every result of the test against the linear-search model.
-- LPM engine: `lpm_regs` checks the SLVERR of root and commit writes beyond the node memory only in a branch for node memories below 2,048 words, which it never runs. `lpm_format_ptr` checks those writes on the 512-word testbench.
+- LPM engine: `lpm_root_then_commit` needs its fast host port and unstalled keys and results to see a key cross another table's root write and a later commit. Its seed then changes nothing, so the test is one fixed sequence.
+- LPM engine: the testbench keeps 32 model versions. A result stalled across more than 31 publishes would stop the test with a testbench error, not a design failure. No test stalls that long.
 - LPM engine: the proofs assume that commits come at most once in three cycles and, for kac_lpm_walk, model the compare stage and the context unit by assumptions. The kac_lpm_ctx proof assumes that a walk ends within 106 cycles, which the kac_lpm_walk proof shows.
