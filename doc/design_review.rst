@@ -100,7 +100,7 @@ Two faults of the plan showed up only when the RTL was measured, and their fixes
    * - DR15
      - The 16-probe window with retirement a cycle after the last read sustained 2.73 probes per cycle at full groups, not the 3.5 that the plan assumed, so IPv4 throughput with 24 enabled source lengths was 8.86 cycles per lookup
      - Medium
-     - The window holds one probe group per row, an entering group may take banks left idle in its cycle, and a head row retires as soon as every valid probe in it is resolved. The rate is 3.11 probes per cycle. The figure at 32 lengths still misses and is listed in the README
+     - The window holds one probe group per row, an entering group may take banks left idle in its cycle, and a head row retires as soon as every valid probe in it is resolved. The rate is 3.10 probes per cycle. The figures from 25 enabled lengths on still miss and are listed as known issues
      - ``tb_kac_bloom`` figure ``bloom_full_groups``, ``acl4k_len24``, ``acl4k_len32``
    * - DR16
      - The first full-size synthesis counted 103,203 standard cells against a budget of 50,000. The key store (23,268 cells) and the 64-entry trie-queue pool with three read ports (18,631) were the largest parts
@@ -128,7 +128,7 @@ Two faults of the plan showed up only when the RTL was measured, and their fixes
      - None needed in the RTL, which retires a head row once every valid probe in it is resolved. The microarchitecture document said otherwise and was corrected, and the one-bank timing was measured at four cycles
      - ``tb_kac_bloom`` retirement cases and figure ``bloom_one_bank_group``
    * - DR21
-     - At 3.11 probes per cycle the front end needs about n/3.11 cycles per lookup at n enabled source lengths, so the IPv4 throughput target is crossed from about 27 lengths, not only at 32
+     - At 3.10 probes per cycle the front end needs about n/3.11 cycles per lookup at n enabled source lengths, so the IPv4 throughput target is crossed from about 27 lengths, not only at 32
      - Medium
      - None. The target is met up to 24 enabled lengths and missed from 25, where the filter sustains about 3.0 probes per cycle on the generated set. The misses are listed as known issues
      - ``acl4k_len24`` to ``acl4k_len28``, ``acl4k_len32``

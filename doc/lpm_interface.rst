@@ -262,7 +262,7 @@ The commit epoch is a 16-bit counter that advances by one with every accepted co
 
 The drain epoch is the epoch recorded by the oldest key that has not finished its node reads, or the commit epoch when every accepted key has finished them. A key that has finished its reads and waits for the result bus no longer holds the drain epoch back, so you can complete an update while the result bus is stalled.
 
-Both epochs wrap from 65,535 to 0, so compare them modulo 2^16. Epoch A has reached epoch B when (A - B) mod 2^16 is below 2^15. The comparison is exact only while fewer than 2^15 commits and root writes are outstanding between the drain epoch and the commit epoch. A lookup holds the drain epoch back only while it reads nodes, which takes at most a few dozen cycles, so the limit is reached only by a host that makes 32,768 epoch steps within that time, which the host port cannot do.
+Both epochs wrap from 65,535 to 0, so compare them modulo 2^16. Epoch A has reached epoch B when (A - B) mod 2^16 is below 2^15. The comparison is exact only while fewer than 2^15 commits and root writes are outstanding between the drain epoch and the commit epoch. A lookup holds the drain epoch back only while it reads nodes, which takes at most 106 cycles, so the limit is reached only by a host that makes 32,768 epoch steps within that time, which the host port cannot do.
 
 Updates
 -------

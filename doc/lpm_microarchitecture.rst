@@ -1,7 +1,7 @@
 Kerry-ACL LPM engine microarchitecture
 ======================================
 
-The LPM engine runs up to eight lookups at once, one per lookup context. The contexts form a ring, so keys are admitted at the tail and results leave from the head in key order, with no separate reorder buffer. Every lookup walks its table's tree through one single-port node memory, and the memory serves one node read or one commit write each cycle. A lookup reads one node every three cycles, so three or more walking contexts keep the memory busy. This document describes the units and the contracts between them. The behaviour seen at the ports is given in the LPM engine interface specification.
+The LPM engine runs up to eight lookups at once, one per lookup context. The contexts form a ring, so keys are admitted at the tail and results leave from the head in key order, with no separate reorder buffer. Every lookup walks its table's tree through one single-port node memory, and the memory serves one node read or one commit write each cycle. A lookup reads one node every three cycles, so three or more walking contexts keep the memory busy. The behaviour seen at the ports is given in the LPM engine interface specification.
 
 .. code-block:: text
 

@@ -214,7 +214,7 @@ Each test is run with ``make BUILD=<dir> run-<test>`` and reads the case of the 
      - ``depth7``
      - One key at a time on an idle engine. Target at most 32 cycles from key acceptance to result valid, worst case over every key
 
-Throughput is the number of cycles from the first key accepted to the last result, divided by the number of lookups. A performance test prints one line per figure, such as ``FIGURE lpm_throughput cycles_per_lookup=4.10 target<=8.6``, with ``MISSED`` appended when the target is not met. It then finishes its other checks and fails with the reason ``missed target``.
+Throughput is the number of cycles from the first key accepted to the last result, divided by the number of lookups. A performance test prints one line per figure, such as ``FIGURE lpm_throughput cycles_per_lookup=5.00 target<=8.6``, with ``MISSED`` appended when the target is not met. It then finishes its other checks and fails with the reason ``missed target``.
 
 Cover points
 ------------
@@ -421,12 +421,12 @@ The LPM builds count coverage per instance, so each pass of a generate loop is a
      - A read is accepted in the cycle of a commit
      - ``kac_lpm_reg``
      - ``host_read_during_commit``
-     - none
+     - ``lpm_regs``
    * - ``lpm_host_write_held``
      - A write is offered while the previous write still waits for its response
      - ``kac_axil_slave``
      - ``axi_write_held``
-     - none
+     - ``lpm_regs``
 
 ``lpm_regs`` reaches ``lpm_host_read_at_commit`` by starting a read zero to three cycles after each of four ``COMMIT`` writes, and ``lpm_host_write_held`` by offering a staging write in the cycle after a ``COMMIT`` write is accepted, before its response. The classifier's ``regs`` test does the same for its own commit.
 

@@ -1,7 +1,7 @@
 Kerry-ACL microarchitecture
 ===========================
 
-Kerry-ACL runs up to 16 lookups at once, one per lookup context, and returns their results in key order through 32 result slots. A lookup passes a front end, which hashes its enabled source lengths, probes the Bloom filter and reads the root entries of the positive lengths, and a walk engine, which reads trie nodes from two node banks and compares each stored rule with the key. This document describes the units and the contracts between them. The behaviour seen at the ports is given in the interface specification.
+Kerry-ACL runs up to 16 lookups at once, one per lookup context, and returns their results in key order through 32 result slots. A lookup passes a front end, which hashes its enabled source lengths, probes the Bloom filter and reads the root entries of the positive lengths, and a walk engine, which reads trie nodes from two node banks and compares each stored rule with the key. The behaviour seen at the ports is given in the interface specification.
 
 .. code-block:: text
 
@@ -24,7 +24,7 @@ Units
      - Does
    * - ``kac_reg``
      - Table settings, staging words, commit epoch, counters
-     - AXI4-Lite slave. Drives the commit bus and counts returned results
+     - AXI4-Lite slave through the shared ``kac_axil_slave``. Drives the commit bus and counts returned results
    * - ``kac_keyq``
      - 16 contexts, free list, admission FIFO, key store in three register files
      - Accepts a key when a context and a result slot are free, broadcasts the allocation, serves key reads to the hash unit and both compare lanes
@@ -47,7 +47,7 @@ Units
      - 32 result slots in two register files, a two-entry head cache
      - Allocates slots in key order, stores results out of order and returns them in order. Drives the drain epoch
 
-Shared definitions are in ``kac_pkg``: widths, the key, node, root and settings layouts, and one packed struct for each interface below. Assertion macros are in ``kac_assert.svh``. RAMs are instantiated through ``kac_ram_sp`` and ``kac_rf_1r1w``, and clock gates through ``kac_clkgate``.
+Shared definitions are in ``kac_pkg``: widths, the key, node, root and settings layouts, and one packed struct for each interface below. Assertion macros are in ``kac_assert.svh``. RAMs are instantiated through ``kac_ram_sp`` and ``kac_rf_1r1w``, clock gates through ``kac_clkgate``, and the host-port handshakes through ``kac_axil_slave``, which the LPM engine shares.
 
 Interfaces between units
 ------------------------

@@ -1,7 +1,7 @@
 Kerry-ACL verification plan
 ===========================
 
-Kerry-ACL is verified at the top level against a transaction-level reference model written from the interface specification. Table images are produced by a Python table builder that is also written from the specification, and every generated case is checked by an independent Python model of the search procedure before the testbench sees it. Only the hardest units get a testbench of their own. This document describes the testbench, the test inputs and the tests, and says what each test covers and what is left out.
+Kerry-ACL is verified at the top level against a transaction-level reference model written from the interface specification. Table images are produced by a Python table builder that is also written from the specification, and every generated case is checked by an independent Python model of the search procedure before the testbench sees it. Only the hardest units get a testbench of their own.
 
 Testbench
 ---------
@@ -220,7 +220,7 @@ The findings are DR1 to DR14 of the document "Design review".
      - 4,096 rules
      - DR7
    * - ``acl4k_len16``, ``acl4k_len24``, ``acl4k_len25``, ``acl4k_len26``, ``acl4k_len27``, ``acl4k_len28``, ``acl4k_len32``
-     - Throughput against the number of enabled source lengths, at most 8.6 cycles per lookup at each. The filter retires about 3.1 probes per cycle at full groups, so the target is crossed in the high twenties, and 26 to 28 locate the crossing
+     - Throughput against the number of enabled source lengths, at most 8.6 cycles per lookup at each. The filter retires about 3.1 probes per cycle at full groups and about 3.0 on the generated sets, so the target is crossed at 25 lengths
      - 4,096 rules, 20,000 keys
      - DR8
    * - ``ipv6_2k``
@@ -669,7 +669,7 @@ Every test named after a case loads the case, sends all of its keys with random 
 
 The latency target covers every lookup on an idle engine with at most four positive lengths and eight node reads, so the latency tests send one key at a time. Each key is offered four cycles after the previous result has left, with no back-pressure, and its latency is counted in cycles from the key handshake to the result handshake. A key qualifies when the filter monitor counts at most four positive probes for it and its reads value in ``keys.txt`` is at most eight. The other keys are sent and checked but not counted. The figure is the worst latency over the qualifying keys, and the mean is printed beside it.
 
-A performance test prints one line per figure, such as ``FIGURE ipv4_throughput cycles_per_lookup=6.04 target<=8.6`` or ``FIGURE latency_acl4k latency_cycles=43 mean=25.80 target<=48 keys=10203``, with ``MISSED`` appended when the target is not met. The test then finishes its other checks and fails with the reason ``missed target``. A test whose target is known to be missed is listed in ``dv/known_issues.txt``, so ``make test`` counts it as a known failure. A performance test run without ``+figure`` or ``+target`` fails at once.
+A performance test prints one line per figure, such as ``FIGURE ipv4_throughput cycles_per_lookup=6.03 target<=8.6`` or ``FIGURE latency_acl4k latency_cycles=43 mean=25.80 target<=48 keys=10203``, with ``MISSED`` appended when the target is not met. The test then finishes its other checks and fails with the reason ``missed target``. A test whose target is known to be missed is listed in ``dv/known_issues.txt``, so ``make test`` counts it as a known failure. A performance test run without ``+figure`` or ``+target`` fails at once.
 
 Readings of the specification
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -679,7 +679,7 @@ Where the interface specification leaves room, the testbench takes the following
 * A write is accepted when both channels are valid, so ``awready`` and ``wready`` are checked to complete their handshakes in the same cycle even when the master offers them apart.
 * A key in the first cycle after reset must find ``key_ready_o`` high. A host access in that cycle must complete normally but may be accepted later.
 * ``PUBLISH`` lines are numbered by their order in ``prog.txt``, since rule lists are numbered consecutively.
-* Unaligned addresses and the bits of ``LENGTH1`` to ``LENGTH4`` above length 32 of an IPv4 table are not checked, because the specification does not say what they read back.
+* Unaligned addresses and the bits of ``LENGTH1`` to ``LENGTH4`` above length 32 of an IPv4 table are specified but not yet checked by ``regs``.
 * A commit out of range is checked for its response and for the unchanged epoch, but not for the RAM contents it must leave alone.
 * An epoch read may return any value that the epoch held between the cycle its address was accepted and the cycle its data was taken. A key accepted while a commit or table-register write is open may record the epoch from before or after that write, because the specification places the step only before the write response.
 

@@ -27,7 +27,7 @@ The classifier is an algorithmic five-tuple packet classifier. It holds up to 4,
 - Parity on every node word and root entry, with a flagged default result on an error. Counters of lookups, hits, bound overruns and parity errors.
 - Release 1.1, which the `VERSION` register reads as 0x00010001 (1.0 read 0x00010000).
 
-The ports, registers, table layouts, search order and update rules are specified in [doc/interface.rst](doc/interface.rst). The units are described in [doc/microarchitecture.rst](doc/microarchitecture.rst), the tests in [doc/verification_plan.rst](doc/verification_plan.rst) and the design review in [doc/design_review.rst](doc/design_review.rst). Software sees the block through the C header [sw/kac_regs.h](sw/kac_regs.h).
+The ports, registers, table layouts, search order and update rules are specified in [Kerry-ACL interface specification](doc/interface.rst). The units are described in [Kerry-ACL microarchitecture](doc/microarchitecture.rst), the tests in [Kerry-ACL verification plan](doc/verification_plan.rst) and the design review in [Design review](doc/design_review.rst). Software sees the block through the C header [sw/kac_regs.h](sw/kac_regs.h).
 
 ## Repository
 
@@ -95,15 +95,15 @@ Each figure below was measured by the make target named beside it, on the full-s
 | Line and branch coverage per unit | at least 90% | 96.8% to 100% lines, 99.2% to 100% branches | `make coverage` |
 | Cover points of the test plan | every point hit | 50 of 50 in five groups | `make coverage` |
 | Proofs | proved | kac_rob and kac_walk proved by k-induction at reduced sizes (kac_rob 8 result slots, kac_walk 4 pool entries, 4 node words per bank and 3 contexts), and all 15 cover statements reached | `make formal` |
-| Mutants | every mutant killed or proved equivalent, at most two waived | 28 killed, 2 proved equivalent by eqy (M21, M30), none waived (rows M01 to M32, one row having left the table when its line moved into the shared AXI4-Lite slave) | `make mutants` |
+| Mutants | every mutant killed or proved equivalent, at most two waived | 28 killed, 2 proved equivalent by eqy (M21, M30), none waived (rows M01 to M32 without M18, whose line moved into the shared AXI4-Lite slave, and M27, whose line was removed) | `make mutants` |
 
 Cells per unit from `make synth` on the current RTL: kac_walk 15,402, kac_hash 10,050, kac_match 7,525, kac_bloom 5,237, kac_reg 4,949 (with kac_axil_slave), kac_root 2,661, kac_keyq 1,335, kac_rob 913. At release 1.0 the same target gave 48,678 cells and +212 ps. Since then kac_reg takes its host-port handshakes from the shared AXI4-Lite slave, and the counts of the other units moved by up to 233 cells with no change to their RTL. The macros are 14 fakeram7_2048x39, 2 fakeram7_64x256, 8 fakeram_32x46 and 19 fakeregfile_32x46. The key store, the trie-queue pool and the result slots use the register files. `make gate-test` and `make gate-reset` need the netlist of `make synth` (about 3 minutes) and then take about 4 minutes.
 
-Verilator counts coverage per statement block, so its line figures are coarser than a count of source lines. Two statement blocks of kac_reg and one branch of kac_walk are not covered.
+Verilator counts coverage per statement block, so its line figures are coarser than a count of source lines. Two statement blocks of kac_reg and one branch of kac_walk are not covered, and in the LPM engine one branch each of kac_lpm_ctx and kac_lpm_walk.
 
 ## Layout
 
-`make pnr` lays out each of the eight units as its own design, from the one flow configuration `syn/config.mk` and the one SDC `syn/constraint.sdc`, because the block is past 40,000 cells, where the requirements allow a layout unit by unit, and one layout of that size would take about two hours and most of the 24 GB of a machine here. The node memory is reduced to 512 words (256 per bank), and every port has its own minimum and maximum delay against the clock. `syn/pnr_report.py` reads each unit's flow reports into the table below and fails on a missing figure, negative slack, a DRC violation or an unrouted net. Timing repair may insert as many buffers as a unit has cells (`syn/repair.tcl`), because a unit laid out alone sees its inputs arrive with no clock tree ahead of them and needs hold buffers on every bit that enters a register-file macro.
+`make pnr` lays out each of the eight units as its own design, from the one flow configuration `syn/config.mk` and the one SDC `syn/constraint.sdc`, because the block is past 40,000 cells, where the requirements allow a layout unit by unit, and one layout of that size would take about two hours and most of a 24 GB machine. The node memory is reduced to 512 words (256 per bank), and every port has its own minimum and maximum delay against the clock. `syn/pnr_report.py` reads each unit's flow reports into the table below and fails on a missing figure, negative slack, a DRC violation or an unrouted net. Timing repair may insert as many buffers as a unit has cells (`syn/repair.tcl`), because a unit laid out alone sees its inputs arrive with no clock tree ahead of them and needs hold buffers on every bit that enters a register-file macro.
 
 | Unit | Cells | Area (um2, with macros) | Macros | WC setup | WC hold | BC setup | BC hold | DRC | Unrouted |
 |---|---|---|---|---|---|---|---|---|---|
@@ -116,7 +116,7 @@ Verilator counts coverage per statement block, so its line figures are coarser t
 | kac_match | 9,471 | 1,172.6 | 0 | 1491.1 / 0 | 11.7 / 0 | 2037.0 / 0 | 14.1 / 0 | 0 | 0 |
 | kac_rob | 1,727 | 402.6 | 2 | 1565.9 / 0 | 11.1 / 0 | 1735.5 / 0 | 0.01 / 0 | 0 | 0 |
 
-Slack is worst / total in ps. Cells exclude fillers and tap cells. The units were laid out with the flow command, corner step and report script that `make pnr` runs, started by hand one unit at a time so that they could share the machine with other work, and `make pnr` itself has not yet been run from start to end. The cell counts are well above those of `make synth` because timing repair adds hold buffers at the unit inputs (kac_keyq goes from 1,345 to 7,525 cells).
+Slack is worst / total in ps. Cells exclude fillers and tap cells. The units were laid out with the flow command, corner step and report script that `make pnr` runs, started by hand one unit at a time so that they could share the machine with other work, and `make pnr` itself has not yet been run from start to end. The cell counts are well above those of `make synth` because timing repair adds hold buffers at the unit inputs (kac_keyq goes from 1,335 cells in `make synth` to 7,525).
 
 kac_walk took four layouts. At 40% core utilization global routing was still iterating after 85 minutes and was stopped. At 30% it ended with 5,756 overflowing edges, in a 20 um strip along the left edge of the core where the pin placer had put 1,058 of the unit's 2,600 ports beside a node RAM and two register files. With the pins at least four tracks apart the ports spread over the four sides and the overflow fell to 268 edges. The fourth layout added a 10 um macro halo and routed clean. Those settings are the kac_walk floorplan in `syn/config.mk`. The layouts were run on the RTL at the start of release 1.0 and have not been repeated since.
 
@@ -142,13 +142,13 @@ Features:
 - Parity over eight fixed slices of every node word, and format checks of the node kind against the level and, in builds with a smaller node memory, of the child pointer range. Either error returns the default next hop with its flag. Counters of lookups, hits, parity errors and format errors.
 - Release 1.1, which the `VERSION` register reads as 0x00010001, in the same format as the classifier's.
 
-The ports, registers, node word, search rule and update rules are specified in [doc/lpm_interface.rst](doc/lpm_interface.rst). The units are described in [doc/lpm_microarchitecture.rst](doc/lpm_microarchitecture.rst) and the tests in [doc/lpm_verification_plan.rst](doc/lpm_verification_plan.rst). The findings of the plan's review are rows L1 to L5 of [doc/design_review.rst](doc/design_review.rst). Software sees the engine through [sw/kac_lpm_regs.h](sw/kac_lpm_regs.h).
+The ports, registers, node word, search rule and update rules are specified in [Kerry-ACL LPM engine interface specification](doc/lpm_interface.rst). The units are described in [Kerry-ACL LPM engine microarchitecture](doc/lpm_microarchitecture.rst) and the tests in [Kerry-ACL LPM engine verification plan](doc/lpm_verification_plan.rst). The findings of the plan's review are rows L1 to L5 of [Design review](doc/design_review.rst). Software sees the engine through [sw/kac_lpm_regs.h](sw/kac_lpm_regs.h).
 
 The LPM engine's tests are written from its specification. A Python table builder (`dv/scripts/kac_lpm_tables.py`) turns prefix lists from a generator with fixed seeds into node words, bulk-loaded trees with full leaves and copy-on-write update sequences, with leaf splits and the sibling repack that keeps 4,096 prefixes within 2,048 words. It checks every case with its own walk of the encoded words against a longest-prefix search before the testbench sees it. The testbench loads each case through the host port and checks every result against an SV reference model that searches the table's prefix list linearly, accepting the old or the new table for lookups that overlap a publish.
 
 ### Measured results
 
-Each figure was measured by the make target named beside it on the full-size engine (2,048 node words) unless it says otherwise. Targets are those of the LPM engine's plan.
+Each figure was measured by the make target named beside it on the full-size engine (2,048 node words) unless it says otherwise. The targets are the engine's own and are given beside each figure.
 
 | Figure | Target | Measured | Make target |
 |---|---|---|---|
@@ -156,8 +156,8 @@ Each figure was measured by the make target named beside it on the full-size eng
 | Throughput, the same with a table built at depth 7 | at most 8.6 cycles per lookup | 7.00 | `make test` (`lpm_throughput_d7`) |
 | Latency on an idle engine at depth 7, key acceptance to result valid, 20,000 keys one at a time | at most 32 cycles | 22 | `make test` (`lpm_latency_d7`) |
 | SRAM bits per prefix at 4,096 prefixes (2,048 words of 1,044 bits) | at most 544 | 522 by array size, 526.5 in the 27 fakeram7_2048x39 macros | array size of `rtl/kac_lpm_pkg.sv`, macros of `make synth` |
-| Node words used by 4,096 prefixes | at most 2,048 | 1,164 in one table (depth 5), 1,188 over eight tables (depth 4 each) | `make test` (`lpm_full_one`, `lpm_full_eight`) |
-| Words and depth through 1,500 random updates with 151 repacks at 4,080 to 4,096 prefixes under traffic | at most 2,048 words, depth at most 7 | 1,888 to 1,891 words after every update, 1,900 at the peak, depth 5 | `make test` (`lpm_update_long`) |
+| Node words used by 4,096 prefixes | at most 2,048 | 1,164 in one table (depth 5), 1,188 over eight tables (depth 4 each) | `make lpm-cases` (run by `make test`; cases `full_one`, `full_eight`) |
+| Words and depth through 1,500 random updates with 151 repacks at 4,080 to 4,096 prefixes under traffic | at most 2,048 words, depth at most 7 | 1,888 to 1,891 words after every update, 1,900 at the peak, depth 5 | `make lpm-cases` (case `update_long`) and `make test` (`lpm_update_long`) |
 | Standard cells outside macros, full size | fewer than 20,000 | 16,336 | `make synth` |
 | Setup slack at the slow corner (WC), 320 MHz, synthesized netlist with ideal clocks | not negative | +1,170 ps worst | `make synth` |
 | Tests | all pass, and every figure meets its target | 37 of 37 top-level tests and `tb_kac_lpm_node` pass | `make test` |
@@ -182,10 +182,11 @@ Each line is a missed target, a check not yet run, or a weakness that is known. 
 - The layout is run unit by unit at reduced node memory, not on the whole block. The paths between units are timed only against the port delays of the SDC, and the hold buffers at unit inputs are sized for a port with no clock tree ahead of it.
 - The proofs run at reduced sizes. At 32 result slots the kac_rob induction did not finish in 25 minutes, and kac_walk at 8 pool entries and 4 contexts did not finish in 25 minutes. Neither proof covers liveness, which is shown by the cover traces and by simulation.
 - Some formal cover statements of kac_rob (the watched lookup leaving after each refill collision) have no twin in simulation. The unit testbench `tb_kac_rob` forces the same timings and counts them.
+- The classifier's `regs` test does not check the read-back of unaligned addresses or of the `LENGTH1` to `LENGTH4` bits above length 32 of an IPv4 table, which the interface specification defines.
 - The filter words carry no parity, as specified. A flipped filter bit makes the lookups that use it miss their rules without an error flag, and no test injects one.
 - A test that fails stops before it writes coverage, so the failing performance tests add nothing to `make coverage`.
 - LPM engine: the layout target is missed. `make pnr` lays out `kac_lpm_top` whole with 512 node words in ten fakeram7_256x256 macros, and in two attempts detailed routing did not finish. Both placed the engine, built its clock tree and ended global routing with no overflow and no negative slack estimated from the global routes at WC (+346 ps and then +4.6 ps of setup, the second with +0.16 ps of hold). The first, with two threads, had done about 40% of the router's first iteration after two hours and was stopped. The second, with four threads beside a classifier layout, was killed by the machine's memory limit at 17.4 GB after 20 minutes of detailed routing, 10% into the first iteration. No routed DRC, slack or unrouted-net figure of the engine exists, so this release has no layout sign-off of the LPM engine.
-- Three mutants change only a reset value (M21, M30, M41) and survive their tests. `make mutants` proves each equivalent to the design with eqy's sby strategy. M21 is proved with every other register of kac_rob matched by name, and M30 on kac_walk_sched under a harness that lets only contexts allocated since reset request, which kac_walk meets but which the proof does not show.
+- Three mutants change only a reset value (M21, M30, M41) and survive their tests. `make mutants` proves each equivalent to the design with eqy's sby strategy. M21 is proved with every register of kac_rob except arrive_q and arrive_complete_q matched by name, and M30 on kac_walk_sched under a harness that lets only contexts allocated since reset request, which kac_walk meets but which the proof does not show.
 - LPM engine: the long update test holds 4,080 to 4,096 prefixes, not exactly 4,096, and its table was shaped by 4,000 earlier updates that the test does not replay. The table builder checks each update of the long sequence only in the address range of the rewritten node, and the whole table every 250 updates. The testbench checks every result of the test against the linear-search model.
 - LPM engine: `lpm_root_then_commit` needs its fast host port and unstalled keys and results to see a key cross another table's root write and a later commit. Its seed then changes nothing, so the test is one fixed sequence.
 - LPM engine: the testbench keeps 32 model versions. A result stalled across more than 31 publishes would stop the test with a testbench error, not a design failure. No test stalls that long.
