@@ -86,9 +86,9 @@ Each figure below was measured by the make target named beside it, on the full-s
 | Idle latency over every qualifying key of the generated sets (at most four positive lengths and eight node reads), each key alone | at most 48 cycles | worst 43, mean 25.8 (10,203 IPv4 keys); worst 41, mean 27.5 (17,059 IPv6 keys) | `make test` (`latency_acl4k`, `latency_ipv6_2k`) |
 | Idle latency, IPv4 with all 32 lengths enabled and the only positive in the last probe group | at most 48 cycles | 29 | `make test` (`latency_ipv4_32`) |
 | Idle latency, IPv6 with 128 lengths enabled and the only positive at length 3 | at most 48 cycles | **59** | `make test` (`latency_ipv6_128`) |
-| Standard cells outside macros, full size | fewer than 50,000 | 48,073 | `make synth` |
+| Standard cells outside macros, full size | fewer than 50,000 | 48,249 | `make synth` |
 | Setup slack at the slow corner (WC), 320 MHz, synthesized netlist with ideal clocks | not negative | +303 ps worst | `make synth` |
-| Layout of each unit at 320 MHz, node memory reduced to 512 words: routing, DRC, setup and hold at WC and BC | every net routed, no DRC violation, no negative slack | 8 of 8 units clean | `make pnr` |
+| Layout of each unit at 320 MHz, node memory reduced to 512 words: routing, DRC, setup and hold at WC and BC | every net routed, no DRC violation, no negative slack | 8 of 8 units clean: kac_walk, kac_hash, kac_match and kac_rob by `make pnr` on the 1.1 RTL, the other four by its steps run by hand on the 1.0 RTL | `make pnr` |
 | Gate-level run of `example13` on the synthesized netlist, and control outputs known after reset from unknown state | pass | both pass on the full-size netlist | `make gate-test`, `make gate-reset` |
 | SRAM bits per IPv4 rule at 4,096 rules (filter, root table and nodes, words times width) | at most 260 | 259.25 | array sizes of `rtl/kac_pkg.sv` |
 | Tests of both blocks | all pass, and every figure meets its target | 80 passed, 6 failed, the 6 being the classifier's missed targets listed as known issues (5 unit testbenches, 44 classifier and 37 LPM top-level tests) | `make test` |
@@ -97,28 +97,30 @@ Each figure below was measured by the make target named beside it, on the full-s
 | Proofs | proved | kac_rob and kac_walk proved by k-induction at reduced sizes (kac_rob 8 result slots, kac_walk 4 pool entries, 4 node words per bank and 3 contexts), and all 15 cover statements reached | `make formal` |
 | Mutants | every mutant killed or proved equivalent, at most two waived | 28 killed, 2 proved equivalent by eqy (M21, M30), none waived (rows M01 to M32 without M18, whose line moved into the shared AXI4-Lite slave, and M27, whose line was removed) | `make mutants` |
 
-Cells per unit from `make synth` on the current RTL: kac_walk 15,402, kac_hash 10,050, kac_match 7,525, kac_bloom 5,237, kac_reg 4,949 (with kac_axil_slave), kac_root 2,661, kac_keyq 1,335, kac_rob 913. At release 1.0 the same target gave 48,678 cells and +212 ps. Since then kac_reg takes its host-port handshakes from the shared AXI4-Lite slave, and the counts of the other units moved by up to 233 cells with no change to their RTL. The macros are 14 fakeram7_2048x39, 2 fakeram7_64x256, 8 fakeram_32x46 and 19 fakeregfile_32x46. The key store, the trie-queue pool and the result slots use the register files. `make gate-test` and `make gate-reset` need the netlist of `make synth` (about 3 minutes) and then take about 4 minutes.
+Cells per unit from `make synth` on the current RTL: kac_walk 15,402, kac_hash 10,050, kac_match 7,525, kac_bloom 5,237, kac_reg 5,125 (with kac_axil_slave), kac_root 2,661, kac_keyq 1,335, kac_rob 913. At release 1.0 the same target gave 48,678 cells and +212 ps. Since then kac_reg takes its host-port handshakes from the shared AXI4-Lite slave and returns the release 1.1 version, and the counts of the other units moved by up to 233 cells with no change to their RTL. The macros are 14 fakeram7_2048x39, 2 fakeram7_64x256, 8 fakeram_32x46 and 19 fakeregfile_32x46. The key store, the trie-queue pool and the result slots use the register files. `make gate-test` and `make gate-reset` need the netlist of `make synth` (about 3 minutes) and then take about 4 minutes.
 
 Verilator counts coverage per statement block, so its line figures are coarser than a count of source lines. Two statement blocks of kac_reg and one branch of kac_walk are not covered, and in the LPM engine one branch each of kac_lpm_ctx and kac_lpm_walk.
 
 ## Layout
 
-`make pnr` lays out each of the eight units as its own design, from the one flow configuration `syn/config.mk` and the one SDC `syn/constraint.sdc`, because the block is past 40,000 cells, where the requirements allow a layout unit by unit, and one layout of that size would take about two hours and most of a 24 GB machine. The node memory is reduced to 512 words (256 per bank), and every port has its own minimum and maximum delay against the clock. `syn/pnr_report.py` reads each unit's flow reports into the table below and fails on a missing figure, negative slack, a DRC violation or an unrouted net. Timing repair may insert as many buffers as a unit has cells (`syn/repair.tcl`), because a unit laid out alone sees its inputs arrive with no clock tree ahead of them and needs hold buffers on every bit that enters a register-file macro.
+`make pnr` lays out each of the eight classifier units as its own design, and the LPM engine whole (see [LPM engine](#lpm-engine)), from the one flow configuration `syn/config.mk` and the one SDC `syn/constraint.sdc`, because the block is past 40,000 cells, where the requirements allow a layout unit by unit, and one layout of that size would take about two hours and most of a 24 GB machine. The node memory is reduced to 512 words (256 per bank), and every port has its own minimum and maximum delay against the clock. `syn/pnr_report.py` reads each unit's flow reports into the table below and fails on a missing figure, negative slack, a DRC violation or an unrouted net. Timing repair may insert as many buffers as a unit has cells (`syn/repair.tcl`), because a unit laid out alone sees its inputs arrive with no clock tree ahead of them and needs hold buffers on every bit that enters a register-file macro.
 
-| Unit | Cells | Area (um2, with macros) | Macros | WC setup | WC hold | BC setup | BC hold | DRC | Unrouted |
-|---|---|---|---|---|---|---|---|---|---|
-| kac_reg | 9,277 | 1,408.7 | 0 | 1457.8 / 0 | 5.1 / 0 | 1682.1 / 0 | 6.7 / 0 | 0 | 0 |
-| kac_keyq | 7,525 | 1,980.9 | 13 | 972.7 / 0 | 5.3 / 0 | 1424.2 / 0 | 8.5 / 0 | 0 | 0 |
-| kac_hash | 10,965 | 1,374.3 | 0 | 451.1 / 0 | 11.3 / 0 | 1598.4 / 0 | 14.2 / 0 | 0 | 0 |
-| kac_bloom | 7,437 | 1,473.9 | 8 | 1375.6 / 0 | 20.7 / 0 | 1650.0 / 0 | 17.9 / 0 | 0 | 0 |
-| kac_root | 5,443 | 7,483.8 | 2 | 1731.8 / 0 | 120.3 / 0 | 2116.8 / 0 | 47.2 / 0 | 0 | 0 |
-| kac_walk | 27,697 | 9,158.1 | 6 | 9.4 / 0 | 21.9 / 0 | 1024.9 / 0 | 7.7 / 0 | 0 | 0 |
-| kac_match | 9,471 | 1,172.6 | 0 | 1491.1 / 0 | 11.7 / 0 | 2037.0 / 0 | 14.1 / 0 | 0 | 0 |
-| kac_rob | 1,727 | 402.6 | 2 | 1565.9 / 0 | 11.1 / 0 | 1735.5 / 0 | 0.01 / 0 | 0 | 0 |
+| Unit | Cells | Area (um2, with macros) | Macros | WC setup | WC hold | BC setup | BC hold | DRC | Unrouted | Run, RTL |
+|---|---|---|---|---|---|---|---|---|---|---|
+| kac_reg | 9,277 | 1,408.7 | 0 | 1457.8 / 0 | 5.1 / 0 | 1682.1 / 0 | 6.7 / 0 | 0 | 0 | by hand, 1.0 |
+| kac_keyq | 7,525 | 1,980.9 | 13 | 972.7 / 0 | 5.3 / 0 | 1424.2 / 0 | 8.5 / 0 | 0 | 0 | by hand, 1.0 |
+| kac_hash | 10,965 | 1,374.3 | 0 | 451.1 / 0 | 11.3 / 0 | 1598.4 / 0 | 14.2 / 0 | 0 | 0 | `make pnr`, 1.1 |
+| kac_bloom | 7,437 | 1,473.9 | 8 | 1375.6 / 0 | 20.7 / 0 | 1650.0 / 0 | 17.9 / 0 | 0 | 0 | by hand, 1.0 |
+| kac_root | 5,443 | 7,483.8 | 2 | 1731.8 / 0 | 120.3 / 0 | 2116.8 / 0 | 47.2 / 0 | 0 | 0 | by hand, 1.0 |
+| kac_walk | 27,697 | 9,158.1 | 6 | 9.4 / 0 | 21.9 / 0 | 1024.9 / 0 | 7.7 / 0 | 0 | 0 | `make pnr`, 1.1 |
+| kac_match | 9,471 | 1,172.6 | 0 | 1491.1 / 0 | 11.7 / 0 | 2037.0 / 0 | 14.1 / 0 | 0 | 0 | `make pnr`, 1.1 |
+| kac_rob | 1,727 | 402.6 | 2 | 1565.9 / 0 | 11.1 / 0 | 1735.5 / 0 | 0.01 / 0 | 0 | 0 | `make pnr` (second run), 1.1 |
 
-Slack is worst / total in ps. Cells exclude fillers and tap cells. The units were laid out with the flow command, corner step and report script that `make pnr` runs, started by hand one unit at a time so that they could share the machine with other work, and `make pnr` itself has not yet been run from start to end. The cell counts are well above those of `make synth` because timing repair adds hold buffers at the unit inputs (kac_keyq goes from 1,335 cells in `make synth` to 7,525).
+Slack is worst / total in ps. Cells exclude fillers and tap cells. The cell counts are well above those of `make synth` because timing repair adds hold buffers at the unit inputs (kac_keyq goes from 1,335 cells in `make synth` to 7,525).
 
-kac_walk took four layouts. At 40% core utilization global routing was still iterating after 85 minutes and was stopped. At 30% it ended with 5,756 overflowing edges, in a 20 um strip along the left edge of the core where the pin placer had put 1,058 of the unit's 2,600 ports beside a node RAM and two register files. With the pins at least four tracks apart the ports spread over the four sides and the overflow fell to 268 edges. The fourth layout added a 10 um macro halo and routed clean. Those settings are the kac_walk floorplan in `syn/config.mk`. The layouts were run on the RTL at the start of release 1.0 and have not been repeated since.
+`make pnr` was run from start to end once on the release 1.1 RTL, two units at a time with four cores each, largest first, and did not finish within the time it was given. In about four hours it laid out kac_walk, kac_hash and kac_match, kac_walk alone taking 3 hours 48 minutes, most of them in detailed routing. The LPM engine failed in detailed routing (see the known issues). kac_reg and kac_bloom were still in the flow when the run was stopped, and kac_keyq and kac_root were not reached. kac_rob was laid out by a second `make pnr` on the same RTL limited to the last units of the list, which was then stopped to free memory for the first. Every classifier unit but kac_reg has the RTL of release 1.0, and each such unit that was laid out again gave exactly the figures of its 1.0 layout. The rows marked 1.0 keep those figures, from layouts of the 1.0 RTL run by hand with the flow command, corner step and report script that `make pnr` runs. The kac_reg row is therefore that of its 1.0 RTL, before it took the shared AXI4-Lite slave and the 1.1 version.
+
+kac_walk took four layouts at release 1.0. At 40% core utilization global routing was still iterating after 85 minutes and was stopped. At 30% it ended with 5,756 overflowing edges, in a 20 um strip along the left edge of the core where the pin placer had put 1,058 of the unit's 2,600 ports beside a node RAM and two register files. With the pins at least four tracks apart the ports spread over the four sides and the overflow fell to 268 edges. The fourth layout added a 10 um macro halo and routed clean. Those settings are the kac_walk floorplan in `syn/config.mk`.
 
 ## LPM engine
 
@@ -158,7 +160,7 @@ Each figure was measured by the make target named beside it on the full-size eng
 | SRAM bits per prefix at 4,096 prefixes (2,048 words of 1,044 bits) | at most 544 | 522 by array size, 526.5 in the 27 fakeram7_2048x39 macros | array size of `rtl/kac_lpm_pkg.sv`, macros of `make synth` |
 | Node words used by 4,096 prefixes | at most 2,048 | 1,164 in one table (depth 5), 1,188 over eight tables (depth 4 each) | `make lpm-cases` (run by `make test`; cases `full_one`, `full_eight`) |
 | Words and depth through 1,500 random updates with 151 repacks at 4,080 to 4,096 prefixes under traffic | at most 2,048 words, depth at most 7 | 1,888 to 1,891 words after every update, 1,900 at the peak, depth 5 | `make lpm-cases` (case `update_long`) and `make test` (`lpm_update_long`) |
-| Standard cells outside macros, full size | fewer than 20,000 | 16,336 | `make synth` |
+| Standard cells outside macros, full size | fewer than 20,000 | 16,297 | `make synth` |
 | Setup slack at the slow corner (WC), 320 MHz, synthesized netlist with ideal clocks | not negative | +1,170 ps worst | `make synth` |
 | Tests | all pass, and every figure meets its target | 37 of 37 top-level tests and `tb_kac_lpm_node` pass | `make test` |
 | Line and branch coverage per unit | at least 90% | 100% lines in every unit, 96.2% to 100% branches | `make coverage` |
@@ -168,7 +170,7 @@ Each figure was measured by the make target named beside it on the full-size eng
 | Mutants, 30 rows drawn across the LPM units and the shared AXI4-Lite slave (M33 to M62) | every mutant killed or proved equivalent, at most two waived | 29 killed, M41 proved equivalent by eqy, none waived | `make mutants` |
 | Layout of `kac_lpm_top` whole at 320 MHz with 512 node words | every net routed, no DRC violation, no negative slack at WC and BC | not yet laid out | `make pnr` |
 
-Cells per unit from `make synth`: kac_lpm_ctx 5,771, kac_lpm_node 4,692, kac_lpm_reg 4,687 (with kac_axil_slave) and kac_lpm_walk 1,186, with the node memory in 27 fakeram7_2048x39 macros. The worst synthesized path runs from the head index of the context ring through the arbiter to the address pins of the 27 node-memory macros, driven by one gate before placement.
+Cells per unit from `make synth`: kac_lpm_ctx 5,771, kac_lpm_node 4,692, kac_lpm_reg 4,648 (with kac_axil_slave) and kac_lpm_walk 1,186, with the node memory in 27 fakeram7_2048x39 macros. The worst synthesized path runs from the head index of the context ring through the arbiter to the address pins of the 27 node-memory macros, driven by one gate before placement.
 
 ## Known issues
 
@@ -178,7 +180,7 @@ Each line is a missed target, a check not yet run, or a weakness that is known. 
 - IPv6 latency with 128 lengths enabled and the only positive at a short length is 59 cycles against 48 (`make test`, `latency_ipv6_128`). Four CRC units need one cycle for every four lengths ahead of that probe, as the design review found. On the generated IPv6 set the worst qualifying key takes 41 cycles.
 - The SRAM bits per rule meet the target by array size, but the ASAP7 fakeram macros come in fixed shapes, so the macros that `make synth` places hold 283.9 bits per rule.
 - kac_walk meets setup at the slow corner by 9.4 ps after layout, the smallest margin of the eight units.
-- `make pnr` has not been run from start to end as one target. Its flow command, corner step and report were run by hand unit by unit for the layout table. A run of the classifier's eight units from start to end, two at a time on four cores, had finished none of them after two hours, with kac_reg and kac_keyq in detailed routing, and was stopped.
+- `make pnr` has not finished from start to end as one target, in two attempts. The first, two units at a time on four cores, had finished none after two hours and was stopped. The second, on the 1.1 RTL with four cores per unit, laid out kac_walk, kac_hash and kac_match and failed the LPM engine in about four hours, and was stopped at the end of the time it was given with kac_reg and kac_bloom in the flow. kac_reg has not been laid out since it took the shared AXI4-Lite slave, so its layout figures are those of its 1.0 RTL. kac_bloom, kac_keyq and kac_root have the RTL of 1.0 and keep the figures of their 1.0 layouts, which the flow reproduced exactly for every unchanged unit it laid out again.
 - The layout is run unit by unit at reduced node memory, not on the whole block. The paths between units are timed only against the port delays of the SDC, and the hold buffers at unit inputs are sized for a port with no clock tree ahead of it.
 - The proofs run at reduced sizes. At 32 result slots the kac_rob induction did not finish in 25 minutes, and kac_walk at 8 pool entries and 4 contexts did not finish in 25 minutes. Neither proof covers liveness, which is shown by the cover traces and by simulation.
 - Some formal cover statements of kac_rob (the watched lookup leaving after each refill collision) have no twin in simulation. The unit testbench `tb_kac_rob` forces the same timings and counts them.
