@@ -168,7 +168,7 @@ Each figure was measured by the make target named beside it on the full-size eng
 | Proofs | proved | kac_lpm_ctx (eight contexts) and kac_lpm_walk (eight contexts, four node words) proved by k-induction, and every cover statement of both reached | `make formal` |
 | Gate-level run of `lpm_depths` on the synthesized full-size netlist, and control outputs known after reset from unknown state | pass | both pass | `make gate-lpm-test`, `make gate-lpm-reset` |
 | Mutants, 30 rows drawn across the LPM units and the shared AXI4-Lite slave (M33 to M62) | every mutant killed or proved equivalent, at most two waived | 29 killed, M41 proved equivalent by eqy, none waived | `make mutants` |
-| Layout of `kac_lpm_top` whole at 320 MHz with 512 node words | every net routed, no DRC violation, no negative slack at WC and BC | not yet laid out | `make pnr` |
+| Layout of `kac_lpm_top` whole at 320 MHz with 512 node words | every net routed, no DRC violation, no negative slack at WC and BC | **not met**: in two attempts detailed routing did not finish; global routing had no overflow and no negative estimated slack (see the known issues) | `make pnr` |
 
 Cells per unit from `make synth`: kac_lpm_ctx 5,771, kac_lpm_node 4,692, kac_lpm_reg 4,648 (with kac_axil_slave) and kac_lpm_walk 1,186, with the node memory in 27 fakeram7_2048x39 macros. The worst synthesized path runs from the head index of the context ring through the arbiter to the address pins of the 27 node-memory macros, driven by one gate before placement.
 
