@@ -124,7 +124,7 @@ Lookups
 
 A lookup reads both buckets of its key in one cycle. A slot hits when its valid is set, its parity is correct, and its table ID and key equal the lookup's table ID and masked key. A hit returns the slot's action and flow ID with ``res_hit_o`` set. Otherwise the result is a miss with the table's default action and a flow ID of zero. When any of the eight slots read has its valid set and a parity error and no slot hits, ``res_parity_error_o`` is set. The table never holds two clean slots with the same table ID and masked key except during a move (below), when both hold the same flow, so a lookup has at most one answer.
 
-The key type and default action used for a key are those in force when the key is accepted, or those of a ``TABLE`` write that is accepted up to the cycle in which the key reaches the memory, the order being free. To be sure of the new setting, send the key after the write response.
+A key is masked with the key type in force a cycle after its acceptance, and a miss takes the default action in force a few cycles later, when its result is formed. So a ``TABLE`` write meets the keys accepted shortly before its response in either setting, the order being free. To be sure of the new setting, send the key after the write response.
 
 A hit on a non-static slot whose age is not zero posts a refresh, which later sets the slot's age to zero (see Aging). Lookups never wait on the host port and never change the table otherwise.
 
@@ -300,7 +300,7 @@ Only aging steps raise ages, and refreshes and moves only clear them. So, with t
 Eviction queue
 ~~~~~~~~~~~~~~
 
-The eviction queue holds 16 reports. A read of ``EVICT`` returns the oldest report and removes it, or returns zero when the queue is empty. ``EVICT_LEVEL`` gives the number of reports held. A report pushed in the cycle of a read of ``EVICT`` is not lost: it is returned by this read when the queue was empty before it, or by a later read.
+The eviction queue holds 16 reports. A read of ``EVICT`` returns the oldest report and removes it, or returns zero when the queue is empty. ``EVICT_LEVEL`` gives the number of reports held. A report pushed in the cycle of a read of ``EVICT`` is not lost: that read returns the oldest report held before the cycle, or zero if there was none, and the new report is returned by a later read.
 
 Occupancy and counters
 ----------------------

@@ -80,7 +80,7 @@ Memory and arbiter
 
 Each way is one ``kac_ram_sp`` of B words of 1,400 bits, read or written once a cycle, with its data on the outputs in the cycle after the read and held until the next read. Both ways always get the same kind of access in a cycle from one requester, with the address of each way taken from that requester.
 
-The update engine requests with ``kac_flow_upd_req_t``: read or write, the ways enabled, a bucket per way, the write data, and for a read whether it starts a read-modify-write. A locking read granted in cycle T is followed by the engine's write in cycle T + 3, and ``kac_flow_mem`` grants no lookup in T + 1 to T + 3. Outside a lock, when both the lookup and the engine request, the arbiter grants the one that lost the last such contest. So a waiting lookup is granted within four cycles of a locking read.
+The update engine requests with ``kac_flow_upd_req_t``: read or write, the ways enabled, a bucket per way, the write data, and for a read whether it starts a read-modify-write. A locking read granted in cycle T is followed by the engine's write in cycle T + 3, and ``kac_flow_mem`` grants no lookup in T + 1 to T + 3. Outside a lock, when both the lookup and the engine request, the arbiter grants the lookup if the last access it granted was the engine's, and the engine otherwise. The lock's write counts as the engine's access, so a lookup that waits behind a locking read is granted in the cycle after the write, and a lookup never waits more than four cycles.
 
 The data cycle carries ``kac_flow_data_t``, which says whether the read was a lookup's or the engine's, with the lookup's tag, table, key and bucket pair.
 
