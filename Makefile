@@ -3,7 +3,7 @@
 SHELL := /bin/bash
 .SHELLFLAGS := -o pipefail -c
 .DEFAULT_GOAL := ci
-.PHONY: ci lint test elab synth pnr gate gate-test gate-reset gate-lpm-test gate-lpm-reset formal coverage mutants cases lpm-cases clean FORCE
+.PHONY: ci lint test elab synth pnr gate gate-test gate-reset gate-lpm-test gate-lpm-reset formal coverage mutants cases lpm-cases flow-cases clean FORCE
 
 BUILD := build
 SEED ?= 1
@@ -11,9 +11,10 @@ TEST_TIMEOUT ?= 1800
 VL_BUILD_JOBS ?= 4
 FLOW_HOME ?= /opt/orfs/flow
 
-# Design sources of the classifier and the LPM engine
+# Design sources of the classifier, the LPM engine and the flow table
 RTL_F := rtl/kac.f
 LPM_F := rtl/kac_lpm.f
+FLOW_F := rtl/kac_flow.f
 MACRO_SV := rtl/kac_ram_macro.sv
 MODELS := $(sort $(wildcard syn/models/*.v))
 WAIVERS := syn/lint_waivers.vlt
@@ -52,9 +53,20 @@ LPM_TESTS :=
 -include dv/tb/lpm_tests.mk
 LPM_BIN := $(BUILD)/lpm/obj/Vkac_lpm_tb
 
+# Flow table tests. dv/tb/flow_tests.mk and dv/tb/flow_gen_tests.mk set FLOW_TESTS,
+# FLOW_TESTS_SMALL (run at 16 buckets per way) and, for a test T, FLOW_CASE_T (a
+# directory under build/flow_cases) and FLOW_ARGS_T.
+FLOW_TESTS :=
+FLOW_TESTS_SMALL :=
+-include dv/tb/flow_tests.mk
+-include dv/tb/flow_gen_tests.mk
+FLOW_BIN := $(BUILD)/flow/obj/Vkac_flow_tb
+FLOW_SMALL_BUCKETS := 16
+
 UNIT_RESULTS := $(UNITS:%=$(BUILD)/unit/%/result)
 TOP_RESULTS := $(TOP_TESTS:%=$(BUILD)/top/%/result)
 LPM_RESULTS := $(LPM_TESTS:%=$(BUILD)/lpm/%/result)
+FLOW_RESULTS := $(FLOW_TESTS:%=$(BUILD)/flow/%/result)
 
 # Build a testbench into $(1), top module $(2), file list $(3), extra options $(4)
 define vl_build
@@ -115,8 +127,9 @@ ci:
 
 # Lint --------------------------------------------------------------------
 
-LINT_RUNS := sim macro lpm_sim lpm_macro $(UNITS:%=tb_%) $(if $(wildcard dv/tb/kac_tb.f),kac_tb) \
-  $(if $(wildcard dv/tb/kac_lpm_tb.f),kac_lpm_tb)
+LINT_RUNS := sim macro lpm_sim lpm_macro flow_sim flow_macro $(UNITS:%=tb_%) \
+  $(if $(wildcard dv/tb/kac_tb.f),kac_tb) $(if $(wildcard dv/tb/kac_lpm_tb.f),kac_lpm_tb) \
+  $(if $(wildcard dv/tb/kac_flow_tb.f),kac_flow_tb)
 
 lint: $(LINT_RUNS:%=$(BUILD)/lint/%.status)
 	@awk -F: '/\/\/ slang -Wno-/ { next } \
@@ -158,6 +171,22 @@ $(BUILD)/lint/lpm_macro.status: FORCE
 	    $(MACRO_SV) $(MODELS); exit $$((v | $$?)) ) \
 	  > $(@D)/lpm_macro.log 2>&1 && echo "ok lpm_macro" > $@ || echo "FAIL lpm_macro, see $(@D)/lpm_macro.log" > $@
 
+$(BUILD)/lint/flow_sim.status: FORCE
+	@mkdir -p $(@D)
+	@echo "lint flow table simulation build"
+	@( verilator -Wall --lint-only --top-module kac_flow_top -f $(FLOW_F) $(WAIVERS); v=$$?; \
+	  slang -q -Wextra -Werror $(SLANG_WAIVERS) --top kac_flow_top -f $(FLOW_F); exit $$((v | $$?)) ) \
+	  > $(@D)/flow_sim.log 2>&1 && echo "ok flow_sim" > $@ || echo "FAIL flow_sim, see $(@D)/flow_sim.log" > $@
+
+$(BUILD)/lint/flow_macro.status: FORCE
+	@mkdir -p $(@D)
+	@echo "lint flow table macro build"
+	@( verilator -Wall --lint-only -DKAC_MACROS --top-module kac_flow_top -f $(FLOW_F) $(MACRO_SV) \
+	    $(MODELS) $(WAIVERS); v=$$?; \
+	  slang -q -Wextra -Werror $(SLANG_WAIVERS) -DKAC_MACROS --top kac_flow_top -f $(FLOW_F) \
+	    $(MACRO_SV) $(MODELS); exit $$((v | $$?)) ) \
+	  > $(@D)/flow_macro.log 2>&1 && echo "ok flow_macro" > $@ || echo "FAIL flow_macro, see $(@D)/flow_macro.log" > $@
+
 # Testbenches are linted without the style warnings of -Wall
 $(BUILD)/lint/tb_%.status: FORCE
 	@mkdir -p $(@D)
@@ -171,6 +200,13 @@ $(BUILD)/lint/kac_tb.status: FORCE
 	@verilator --lint-only --timing --timescale 1ns/1ps --top-module kac_tb -f dv/tb/kac_tb.f $(WAIVERS) \
 	  > $(@D)/kac_tb.log 2>&1 && echo "ok kac_tb" > $@ || echo "FAIL kac_tb, see $(@D)/kac_tb.log" > $@
 
+$(BUILD)/lint/kac_flow_tb.status: FORCE
+	@mkdir -p $(@D)
+	@echo "lint kac_flow_tb"
+	@verilator --lint-only --timing --timescale 1ns/1ps --top-module kac_flow_tb -f dv/tb/kac_flow_tb.f \
+	  $(WAIVERS) > $(@D)/kac_flow_tb.log 2>&1 && echo "ok kac_flow_tb" > $@ \
+	  || echo "FAIL kac_flow_tb, see $(@D)/kac_flow_tb.log" > $@
+
 $(BUILD)/lint/kac_lpm_tb.status: FORCE
 	@mkdir -p $(@D)
 	@echo "lint kac_lpm_tb"
@@ -180,7 +216,7 @@ $(BUILD)/lint/kac_lpm_tb.status: FORCE
 
 # Tests -------------------------------------------------------------------
 
-test: $(UNIT_RESULTS) $(TOP_RESULTS) $(LPM_RESULTS)
+test: $(UNIT_RESULTS) $(TOP_RESULTS) $(LPM_RESULTS) $(FLOW_RESULTS)
 	$(call summarize,$^)
 
 $(BUILD)/unit/%/obj/Vtb: FORCE
@@ -228,17 +264,41 @@ $(BUILD)/lpm/%/result: $$(call lpm_bin,$$*) $(BUILD)/lpm_cases/.done FORCE
 	$(call vl_run,$*,$(BUILD)/lpm/$*,$(call lpm_bin,$*),+test=$* \
 	  $(if $(LPM_CASE_$*),+case=$(BUILD)/lpm_cases/$(LPM_CASE_$*)) $(LPM_ARGS_$*))
 
+# Flow table testbench at full size, and at 16 buckets per way for the tests
+# that fill buckets or force collisions
+$(FLOW_BIN): FORCE
+	$(call vl_build,$(@D),kac_flow_tb,dv/tb/kac_flow_tb.f,$(VL_TOP_OPT))
+
+$(BUILD)/flow16/obj/Vkac_flow_tb: FORCE
+	$(call vl_build,$(@D),kac_flow_tb,dv/tb/kac_flow_tb.f,$(VL_TOP_OPT) -GBuckets=$(FLOW_SMALL_BUCKETS))
+
+flow-cases: $(BUILD)/flow_cases/.done
+
+$(BUILD)/flow_cases/.done: $(wildcard dv/scripts/kac_flow_*.py)
+	@echo "generate flow table cases"
+	@mkdir -p $(@D)
+	@rm -f $@
+	@python3 dv/scripts/kac_flow_cases.py --out $(BUILD)/flow_cases > $(BUILD)/flow_cases.log 2>&1 \
+	  && touch $@ || { echo "FAIL flow table case generation, see $(BUILD)/flow_cases.log"; exit 1; }
+
+flow_bin = $(if $(filter $(1),$(FLOW_TESTS_SMALL)),$(BUILD)/flow16/obj/Vkac_flow_tb,$(FLOW_BIN))
+flow_case = $(or $(FLOW_CASE_$(1)),$(patsubst flow_%,%,$(1)))
+
+$(BUILD)/flow/%/result: $$(call flow_bin,$$*) $(BUILD)/flow_cases/.done FORCE
+	$(call vl_run,$*,$(BUILD)/flow/$*,$(call flow_bin,$*),+test=$* \
+	  +case=$(BUILD)/flow_cases/$(call flow_case,$*) $(FLOW_ARGS_$*))
+
 # Elaboration check ---------------------------------------------------------
 
-ELAB_RUNS := sim macro lpm_sim lpm_macro
+ELAB_RUNS := sim macro lpm_sim lpm_macro flow_sim flow_macro
 
 elab: $(ELAB_RUNS:%=$(BUILD)/elab/%.status)
 	@cat $^
 	@! grep -qv "^ok" $^
 
 # Top module and file list of an elaboration or synthesis run
-elab_top = $(if $(filter lpm_%,$(1)),kac_lpm_top,kac_top)
-elab_f = $(if $(filter lpm_%,$(1)),$(LPM_F),$(RTL_F))
+elab_top = $(if $(filter lpm_%,$(1)),kac_lpm_top,$(if $(filter flow_%,$(1)),kac_flow_top,kac_top))
+elab_f = $(if $(filter lpm_%,$(1)),$(LPM_F),$(if $(filter flow_%,$(1)),$(FLOW_F),$(RTL_F)))
 
 $(BUILD)/elab/%.status: FORCE
 	@mkdir -p $(@D)
@@ -283,6 +343,7 @@ endef
 synth:
 	$(call synth_top,kac_top,$(BUILD)/synth)
 	$(call synth_top,kac_lpm_top,$(BUILD)/synth_lpm)
+	$(call synth_top,kac_flow_top,$(BUILD)/synth_flow)
 
 # Layout --------------------------------------------------------------------
 
@@ -516,6 +577,9 @@ run-tb_%: $(BUILD)/unit/%/result
 
 run-lpm_%: $(BUILD)/lpm/lpm_%/result
 	@grep -q "^PASS lpm_$*$$" $<
+
+run-flow_%: $(BUILD)/flow/flow_%/result
+	@grep -q "^PASS flow_$*$$" $<
 
 run-%: $(BUILD)/top/%/result
 	@grep -q "^PASS $*$$" $<

@@ -4,13 +4,16 @@ KAC_ROOT ?= $(abspath $(dir $(lastword $(MAKEFILE_LIST)))/..)
 KAC_MACRO_DIR = $(PLATFORM_DIR)
 KAC_MACROS = fakeram7_2048x39 fakeram7_64x256 fakeram7_256x256 fakeram7_256x32 fakeram_32x46 fakeregfile_32x46
 
-# The whole block for make synth, or one unit for make pnr. The LPM engine
-# and its units have their own file list and node memory size.
+# The whole block for make synth, or one unit for make pnr. The LPM engine,
+# the flow table and their units have their own file lists.
 KAC_UNIT ?= kac_top
 KAC_NODE_WORDS ?= 2096
 KAC_LPM_NODE_WORDS ?= 2048
 KAC_LPM_UNITS = kac_lpm_top kac_lpm_reg kac_lpm_ctx kac_lpm_walk kac_lpm_node
-KAC_FILE_LIST = $(if $(filter $(KAC_UNIT),$(KAC_LPM_UNITS)),rtl/kac_lpm.f,rtl/kac.f)
+KAC_FLOW_UNITS = kac_flow_top kac_flow_reg kac_flow_front kac_flow_mem kac_flow_match kac_flow_upd \
+  kac_flow_age
+KAC_FILE_LIST = $(if $(filter $(KAC_UNIT),$(KAC_LPM_UNITS)),rtl/kac_lpm.f,$(if \
+  $(filter $(KAC_UNIT),$(KAC_FLOW_UNITS)),rtl/kac_flow.f,rtl/kac.f))
 
 export PLATFORM = asap7
 export DESIGN_NAME = $(KAC_UNIT)

@@ -7,9 +7,11 @@ top=${2:-kac_top}
 stat=$work/reports/asap7/$top/base/synth_stat.txt
 sta=$work/sta.log
 
-# Use the cell budget of the top, 20,000 for the LPM engine and 50,000 for the classifier
+# Use the cell budget of the top: 20,000 for the LPM engine, 30,000 for the flow table and
+# 50,000 for the classifier
 case $top in
   kac_lpm_top) budget=20000 ;;
+  kac_flow_top) budget=30000 ;;
   *) budget=50000 ;;
 esac
 
