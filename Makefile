@@ -3,7 +3,7 @@
 SHELL := /bin/bash
 .SHELLFLAGS := -o pipefail -c
 .DEFAULT_GOAL := ci
-.PHONY: ci lint test elab synth pnr gate gate-test gate-reset gate-lpm-test gate-lpm-reset formal coverage mutants cases lpm-cases flow-cases clean FORCE
+.PHONY: ci lint test elab synth pnr gate gate-test gate-reset gate-lpm-test gate-lpm-reset formal coverage mutants cases lpm-cases flow-cases flow-small-list clean FORCE
 
 BUILD := build
 SEED ?= 1
@@ -568,8 +568,12 @@ $(BUILD)/cov/lpm/%/result: $$(call cov_lpm_bin,$$*) $(BUILD)/lpm_cases/.done FOR
 
 # Mutants -------------------------------------------------------------------
 
-mutants: $(BUILD)/cases/.done $(BUILD)/lpm_cases/.done
+mutants: $(BUILD)/cases/.done $(BUILD)/lpm_cases/.done $(BUILD)/flow_cases/.done
 	@dv/mutants/run.sh
+
+# The flow table tests that run at 16 buckets per way, for the mutant script
+flow-small-list:
+	@echo $(FLOW_TESTS_SMALL)
 
 # One test by name, for example make run-tb_kac_walk, make run-example13 or make run-lpm_empty
 run-tb_%: $(BUILD)/unit/%/result

@@ -94,6 +94,8 @@ test_for() {
     rtl/kac_reg*) echo regs ;;
     rtl/kac_lpm_reg* | rtl/kac_axil_slave*) echo lpm_regs ;;
     rtl/kac_lpm_*) echo lpm_random ;;
+    rtl/kac_flow_reg*) echo flow_regs ;;
+    rtl/kac_flow_*) echo flow_random ;;
     *) echo ipv4_random_1k ;;
   esac
 }

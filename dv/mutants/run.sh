@@ -70,6 +70,7 @@ run_one() {
   mkdir -p "$dir/build"
   ln -s "$root/build/cases" "$dir/build/cases"
   ln -s "$root/build/lpm_cases" "$dir/build/lpm_cases"
+  ln -s "$root/build/flow_cases" "$dir/build/flow_cases"
 
   # Find the line, which may have moved since the draw
   at=$(awk -v n="$line" 'NR == n { sub(/^[ \t]+/, ""); print }' "$dir/$file")
@@ -93,6 +94,12 @@ run_one() {
       target=build/lpm/$test/result built=build/lpm/obj/build.ok
       if sed -n 's/^LPM_TESTS_512 := //p' "$dir/dv/tb/lpm_tests.mk" | grep -qw -- "$test"; then
         built=build/lpm512/obj/build.ok
+      fi
+      ;;
+    flow_*)
+      target=build/flow/$test/result built=build/flow/obj/build.ok
+      if make -s -C "$dir" --no-print-directory flow-small-list | tr ' ' '\n' | grep -qx -- "$test"; then
+        built=build/flow16/obj/build.ok
       fi
       ;;
     *) target=build/top/$test/result built=build/top/obj/build.ok ;;
