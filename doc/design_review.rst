@@ -1,7 +1,7 @@
 Design review
 =============
 
-The plan was reviewed twice before the RTL was written, each time by reviewers who had only the requirements and the plan. Each finding below was shown with a concrete failing case. The table gives the fix that is in the design and the test or run that covers it. Test names are those of ``make test`` and the top-level test list in the verification plan.
+The classifier's plan was reviewed twice before its RTL was written, each time by reviewers who had only the requirements and the plan. Each finding below was shown with a concrete failing case. The table gives the fix that is in the design and the test or run that covers it. Test names are those of ``make test`` and the top-level test list in the verification plan.
 
 .. list-table::
    :header-rows: 1
@@ -172,3 +172,43 @@ The plan of the LPM engine was reviewed once before its RTL was written, by a re
      - Low
      - The estimate was corrected. No change to the plan
      - ``make synth``, cells per unit and slow-corner slack of ``kac_lpm_top``
+
+Flow table
+----------
+
+The plan of the flow table was reviewed once before its RTL was written, by a reviewer who had only the requirements and that plan, working ordinary operation, limits, errors and mode changes and recomputing the budgets. The findings below were fixed in the plan before the RTL was written. Test names are those of the flow table's verification plan.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 5 35 8 30 22
+
+   * - ID
+     - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - F1
+     - Aging is on and a flush runs. Lookups keep hitting slots with a non-zero age and fill the eight-entry refresh queue. A lookup in its select stage cannot post its refresh and stalls while the next lookup's bucket is on the RAM output. Either the RAM is held for it and nothing drains the queue, a deadlock, or it is not and the next lookup compares against the update engine's word, a false miss or another flow's action
+     - High
+     - A lookup is granted its read only when the result queue and the refresh queue have an entry for it and for every lookup between the read and the select stage, so nothing after the read stalls. Refreshes are served between any two read-modify-writes, also inside a flush or a move chain
+     - ``flow_f1``, and the assertions of ``kac_flow_match`` that every push finds room
+   * - F2
+     - Nine keys share one bucket pair and the kick bound is 16. The ninth insertion alternates between the two buckets, and after eight kicks every slot of both is on the path while the bound is not reached. A victim drawn again spins for ever, and the ``COMMAND`` write response, with the host bus behind it, never comes
+     - High
+     - The victim is the first valid, clean slot that is not on the path, in an order rotated by an LFSR. When no slot of a full bucket is off the path, the search ends with outcome full
+     - ``flow_nine_keys``, ``flow_nine_keys_1024``, ``tb_kac_flow_upd``, and the assertion of ``kac_flow_upd`` that bounds a command's time
+   * - F3
+     - A flipped bit in one slot blocked every command on its bucket, because a command that met a bad slot wrote nothing. ``FLUSH``, ``INVALIDATE`` and ``DELETE`` could not remove it, and a flip first seen when a move read its bucket again stopped a chain half done, leaving a flow in two slots that a later ``DELETE`` removed only once
+     - High
+     - Parity is per slot. A bad slot is never a hit or a victim, every read-modify-write clears the bad slots of the words it writes as scrubs, and a started chain completes, copying a victim that has turned bad as read. The age has a parity slice of its own, so an age change copies every other slice with its parity
+     - ``flow_f3_slices``, ``flow_f3_chain``
+   * - F4
+     - The plan laid the block out at 64 buckets per way, though the requirements allow reduced sizes only past 40,000 cells. The full-size data cycle (macro clock-to-output, the row multiplexers, wires across 48 macros, eight 300-bit compares and parity trees) would never be placed and timed. The LPM engine's plan made the same mistake with 512 node words
+     - Medium
+     - ``make pnr`` lays out the flow table and the LPM engine each whole at full size. If the flow table's data cycle fails, the RAM output is registered, within the latency budget
+     - ``make synth`` of ``kac_flow_top`` at full size. The full-size layouts of both blocks have not been run yet (see the README's known issues)
+   * - F5
+     - A flipped valid bit made the occupancy register drift for ever. Counting a scrubbed slot out when its valid was never set wraps the count below zero, and not counting it out leaves a freed flow counted
+     - Medium
+     - Valid is stored three times and read by majority. Parity is checked only in valid slots, and the occupancy changes only for slots whose majority valid was set. The slot stays within 352 bits (350)
+     - ``flow_f5``

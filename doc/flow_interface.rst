@@ -83,7 +83,7 @@ Bus rules
 
 The key bus and the result bus follow the usual valid/ready rules. A transfer takes place in a cycle where valid and ready are both high. Once valid is asserted, it stays asserted and the payload stays stable until the transfer. Ready may depend on valid.
 
-Results leave in the order in which their keys were accepted, exactly one result for every accepted key. The receiver may hold ``res_ready_i`` low for any number of cycles. The block then stops accepting keys once its result queue is full, and resumes without loss. ``key_ready_o`` can also be low while the update engine uses the flow memory, but a key that is waiting is accepted, and a lookup that has been accepted reads the memory, within four cycles of the update engine's claim, as long as the result bus is not stalled.
+Results leave in the order in which their keys were accepted, exactly one result for every accepted key. The receiver may hold ``res_ready_i`` low for any number of cycles. The block then stops accepting keys once its result queue is full, and resumes without loss. ``key_ready_o`` can also be low while the update engine uses the flow memory, but a lookup that has been accepted reads the memory within four cycles of the update engine's claim, as long as the result bus is not stalled and eight refreshes are not waiting to be applied. Lookups that hit aged flows faster than their refreshes are applied are slowed to the rate of the refreshes.
 
 The host port accepts one write and one read at a time. A write is accepted when both its address and its data are present, in the same cycle for both channels. Its response is given after the write has taken full effect, and for ``COMMAND`` after the command has completed, which may take thousands of cycles. A read is answered in a later cycle, and reads are answered while a command runs. A read and a write may be accepted in the same cycle. A read of a register in the cycle its write takes effect returns the old or the new value, the order being free.
 

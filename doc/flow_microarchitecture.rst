@@ -100,3 +100,18 @@ Cuckoo path
 ~~~~~~~~~~~
 
 The path holds up to 31 positions (way, bucket, slot) in flops. Each kick computes the victim's other bucket with the engine's own CRC-32, reads it without a lock, and picks the next victim or finds the free slot. The moves then run from the end of the path, each a read-modify-write that reads the destination bucket and the victim's source bucket, which lie in different ways, in the same locking read, and writes the destination only.
+
+Front end
+~~~~~~~~~
+
+The front end has one register per stage. Stage A holds the key as accepted, with its table ID and tag. In stage H the key is masked with the key type of its table in force in that cycle, and the 38-byte message goes through ``kac_crc32``, which keeps only the low and high b bits. Stage R holds the masked lookup and its bucket pair, and the read request is raised while ``room_i`` is high. Each stage advances when the next one moves or is empty, so with no updates a key is accepted every cycle. ``key_ready_o`` stays low until ``init_done_i`` is set, which also keeps it low in reset. Both wide registers are loaded through ``kac_clkgate``. Room falls only after a grant, so a raised request is held until it is granted.
+
+Memory unit
+~~~~~~~~~~~
+
+The arbiter is combinational, and its grants are ``lookup_ready_o`` and ``upd_gnt_o``. In every cycle both RAMs are driven by the one requester granted. A lookup reads both ways at its bucket pair, and the engine reads or writes only the ways in ``way_en``. Address and write data come from request fields that are not reset. ``data_o`` is registered and gives, in the cycle after the grant, the owner of the read, the lookup's tag, table ID and masked key, and the bucket pair of whichever requester was granted. Assertions check that the write follows its locking read exactly three cycles later, within the read's ways and buckets, and that no lookup waits more than four cycles.
+
+Match unit
+~~~~~~~~~~
+
+In the data cycle each of the eight slots gets its majority valid, its twelve parity checks and a compare of table ID and key. For a lookup's read the compare is against the lookup's table ID and masked key, and for an engine read against ``upd_key_i``, with ``status_o`` giving the outcome in the same cycle. For lookups, each slot's hit and bad flags, action, flow ID, age and static flag are registered with the tag, table ID and bucket pair. In stage S the first hit gives the result, the parity flag is set when a bad slot was read and nothing hit, and a hit on a non-static slot with a non-zero age posts a refresh. Results enter an eight-entry clock-gated queue whose head drives the result bus. The unit counts the lookups granted and not yet pushed, at most two, and ``room_o`` is high only while both queues have an entry for each of these and one more. On an idle engine, a key accepted in cycle t has its result on the bus in cycle t + 5.
