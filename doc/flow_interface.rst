@@ -216,7 +216,7 @@ A write of a code that is not listed, or of ``READ`` or ``INVALIDATE`` with a po
    * - 5
      - ``INVALIDATE``
      - position
-     - Clears the slot at the position whatever it holds (done)
+     - Clears the slot at the position whatever it holds (done). A bad slot cleared this way is also counted as a scrub
    * - 6
      - ``FLUSH_TABLE``
      - table
@@ -277,9 +277,9 @@ Cuckoo search and moves
 
 The search builds a path of victims. It starts at the new flow's way-0 bucket. In the current bucket it picks as victim the first slot, in the order s, s + 1, s + 2, s + 3 (modulo 4) for a start slot s drawn from a free-running LFSR, that is valid, clean and not already on the path. The victim's other bucket is computed from its table ID and key by the same hash, and is read. If that bucket has a free slot, one whose valid is clear, the path is complete. A bad slot met by the search is neither free nor a victim. Otherwise the search goes on from that bucket. The search ends with outcome full when the number of victims reaches ``KICK_BOUND`` and the last victim's other bucket has no free slot, or at once when the current bucket has no valid, clean slot that is off the path. Each slot is therefore on the path at most once, and the search ends within ``KICK_BOUND`` victims. The search only reads, and a failed search writes nothing.
 
-When the path is complete with n victims, the block makes n + 1 read-modify-writes, from the end of the path back to its start. The last victim is written into the lowest free slot of its other bucket. Then each earlier victim is written into the slot of its other bucket that the next victim left, and last the new flow is written into the first victim's slot. Each move reads the victim from its current slot in the same cycle as it reads the bucket that it is written to, which is in the other way. So each victim is copied into its new slot before its old slot is overwritten, and every flow installed before the command is in at least one of its buckets in every cycle. For a few cycles a moved flow is in both slots, and a lookup then hits either copy, which hold the same flow. A moved flow is written with age 0, and its body and body parity are copied as read. A victim that has become bad since the search is still moved and keeps its bad body parity, and the aging scan or a later write of its bucket scrubs it. A path that has started to move always completes. ``STATUS`` reports the number of victims moved in its moves field.
+When the path is complete with n victims, the block makes n + 1 read-modify-writes, from the end of the path back to its start. The last victim is written into the lowest slot of its other bucket whose valid is clear, as read by this move. Then each earlier victim is written into the slot of its other bucket that the next victim left, and last the new flow is written into the first victim's slot. Each move reads the victim from its current slot in the same cycle as it reads the bucket that it is written to, which is in the other way. So each victim is copied into its new slot before its old slot is overwritten, and every flow installed before the command is in at least one of its buckets in every cycle. For a few cycles a moved flow is in both slots, and a lookup then hits either copy, which hold the same flow. A moved flow is written with age 0, and its body and body parity are copied as read. A victim that has become bad since the search is still moved and keeps its bad body parity, and the aging scan or a later write of its bucket scrubs it. A slot that a move overwrites is not counted as a scrub, even when it has turned bad, because its flow lives on in its new slot. A path that has started to move always completes. ``STATUS`` reports the number of victims moved in its moves field.
 
-The search sees the table as the command's first read-modify-write left it. Refreshes may change ages during the search and the moves, and nothing else changes the table while a command runs.
+Refreshes may change ages, and clear the bad slots of the words they write, during the search and the moves. Nothing else changes the table while a command runs.
 
 Aging
 -----

@@ -89,12 +89,14 @@ Update engine
 
 A read-modify-write takes four cycles: R, the locking read; D, the data cycle, in which the words and the slot status of ``kac_flow_match`` are registered; M, in which the new words are formed; and W, the write. For update reads ``kac_flow_match`` compares the slots with ``key_o`` of ``kac_flow_upd``, the table ID and masked key of the command.
 
+The engine pops a refresh no later than the grant of its locking read. The status bits ``clean`` and ``match`` are qualified by the majority valid. ``cmd_status_o.moves`` is zero unless the outcome is inserted, the ``count_o`` events of a command come no later than one cycle after ``cmd_done_o``, and ``scrub_valid_o`` fires once for each read-modify-write that scrubs.
+
 The engine takes its work in this order: the init sweep, then a pending refresh, then the host command, then a due aging step. A refresh is served between any two read-modify-writes of a command or after an aging step, so a long flush or move chain never keeps the refresh queue full. After a refresh, the command or step that waits goes next.
 
 Aging step
 ~~~~~~~~~~
 
-``kac_flow_age`` raises a step request with its scan index when the period has passed and the eviction queue has eight free entries. The engine takes it with a locking read of both ways at the index. In cycle M it passes each of the eight slots (majority valid, clean, static, age, table ID, flow ID) to ``kac_flow_age``, which returns in the same cycle each slot's decision (clear as eviction, clear as scrub, or the new age) and pushes the evictions. A slot counts as hit when a refresh of its position is in the refresh queue in cycle M or is posted in that cycle. A lookup granted before cycle R posts its refresh by cycle M, so every hit read before the step counts.
+``kac_flow_age`` raises a step request with its scan index when the period has passed and the eviction queue has eight free entries. The engine takes it with a locking read of both ways at the index, and raises ``step_take_o`` in that read's grant cycle T and ``step_eval_o`` in T + 2. In cycle M it passes each of the eight slots (majority valid, clean, static, age, table ID, flow ID) to ``kac_flow_age``, which returns in the same cycle each slot's decision (clear as eviction, clear as scrub, or the new age) and pushes the evictions. A slot counts as hit when a refresh of its position is in the refresh queue in cycle M or is posted in that cycle. A lookup granted before cycle R posts its refresh by cycle M, so every hit read before the step counts.
 
 Cuckoo path
 ~~~~~~~~~~~
