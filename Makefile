@@ -18,6 +18,7 @@ FLOW_F := rtl/kac_flow.f
 MACRO_SV := rtl/kac_ram_macro.sv
 MODELS := $(sort $(wildcard syn/models/*.v))
 WAIVERS := syn/lint_waivers.vlt
+FLOW_WAIVERS := $(WAIVERS) syn/lint_flow_waivers.vlt
 SLANG_WAIVERS := $(shell sed -n 's|^// slang \(-Wno-[a-z0-9-]*\).*|\1|p' $(WAIVERS))
 COV_EXCLUDE := dv/coverage/exclusions.vlt
 KNOWN_ISSUES := dv/known_issues.txt
@@ -135,7 +136,7 @@ lint: $(LINT_RUNS:%=$(BUILD)/lint/%.status)
 	@awk -F: '/\/\/ slang -Wno-/ { next } \
 	  !/^[[:space:]]*(\/\/|`verilator_config|$$)/ && !/\/\/ *[A-Za-z]/ \
 	  { print FILENAME ":" FNR ": waiver without a reason"; bad = 1 } \
-	  END { exit bad }' $(WAIVERS)
+	  END { exit bad }' $(FLOW_WAIVERS)
 	@cat $^
 	@! grep -qv "^ok" $^
 
@@ -174,7 +175,7 @@ $(BUILD)/lint/lpm_macro.status: FORCE
 $(BUILD)/lint/flow_sim.status: FORCE
 	@mkdir -p $(@D)
 	@echo "lint flow table simulation build"
-	@( verilator -Wall --lint-only --top-module kac_flow_top -f $(FLOW_F) $(WAIVERS); v=$$?; \
+	@( verilator -Wall --lint-only --top-module kac_flow_top -f $(FLOW_F) $(FLOW_WAIVERS); v=$$?; \
 	  slang -q -Wextra -Werror $(SLANG_WAIVERS) --top kac_flow_top -f $(FLOW_F); exit $$((v | $$?)) ) \
 	  > $(@D)/flow_sim.log 2>&1 && echo "ok flow_sim" > $@ || echo "FAIL flow_sim, see $(@D)/flow_sim.log" > $@
 
@@ -182,7 +183,7 @@ $(BUILD)/lint/flow_macro.status: FORCE
 	@mkdir -p $(@D)
 	@echo "lint flow table macro build"
 	@( verilator -Wall --lint-only -DKAC_MACROS --top-module kac_flow_top -f $(FLOW_F) $(MACRO_SV) \
-	    $(MODELS) $(WAIVERS); v=$$?; \
+	    $(MODELS) $(FLOW_WAIVERS); v=$$?; \
 	  slang -q -Wextra -Werror $(SLANG_WAIVERS) -DKAC_MACROS --top kac_flow_top -f $(FLOW_F) \
 	    $(MACRO_SV) $(MODELS); exit $$((v | $$?)) ) \
 	  > $(@D)/flow_macro.log 2>&1 && echo "ok flow_macro" > $@ || echo "FAIL flow_macro, see $(@D)/flow_macro.log" > $@

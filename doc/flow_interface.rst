@@ -291,7 +291,7 @@ Aging is off after reset. When ``AGE_CTRL`` enables it, the block runs an aging 
 - A valid, clean, non-static slot that a lookup hit before the step read it gets age 0. A hit counts even when its refresh has not yet been applied.
 - Any other valid, clean, non-static slot gets its age plus one. When that value reaches or passes ``AGE_LIMIT``, the slot is cleared instead, counted as an eviction and out of the occupancy, and its table ID and flow ID are pushed into the eviction queue, way 0 before way 1 and slot 0 first.
 
-The period counter restarts when a step is taken, so steps are taken at least ``AGE_PERIOD`` cycles apart. A due step waits while the eviction queue has fewer than eight free entries, while a command runs, and behind pending refreshes. While it waits no further step is due, so no step is skipped and no eviction report is lost, and the sweep is slowed. Disabling aging stops steps that are not yet taken and keeps the scan index. Enabling it restarts the period counter. Changes to ``AGE_PERIOD`` and ``AGE_LIMIT`` apply from the next step.
+The period counter restarts when a step is taken, so steps are taken at least ``AGE_PERIOD`` cycles apart. A write of ``AGE_PERIOD`` applies at once to the wait for the next step, counted from the last step taken. A due step waits while the eviction queue has fewer than eight free entries, while a command runs, and behind pending refreshes. While it waits no further step is due, so no step is skipped and no eviction report is lost, and the sweep is slowed. Disabling aging stops steps that are not yet taken and keeps the scan index. Enabling it restarts the period counter. ``AGE_LIMIT`` applies to the steps taken after its write.
 
 A hit on a valid, non-static slot whose age is not zero posts a refresh of its position, and the block sets that slot's age to zero with a read-modify-write of the one bucket. A refresh applies only to a valid, clean slot and leaves its other fields as they are. A refresh that names a slot whose flow has moved or been deleted since the hit changes the age of what is there now, which can only delay an eviction. Refreshes are never dropped.
 
@@ -398,7 +398,7 @@ Addresses are byte addresses. Every register is 32 bits wide, and bits not liste
    * - 0x030
      - ``RESULT_POS``
      - RO
-     - Position returned by the last command, in the position format, with [15] set when the last command returned one (inserted, updated, deleted, found)
+     - Position returned by the last command, in the position format, with [15] set when the last command returned one (inserted, updated, deleted, found). It reads zero when the last command returned no position
    * - 0x040
      - ``LOOKUPS``
      - RO
