@@ -273,6 +273,7 @@ module kac_flow_top
   assign res_flow_id_o      = res.flow_id;
   assign res_parity_error_o = res.parity_error;
 
+  `KAC_STATIC_ASSERT(flow_word_width, $bits(kac_flow_word_t) == FlowWordW)
   `KAC_STATIC_ASSERT(flow_buckets_power_of_two, (Buckets & (Buckets - 1)) == 0)
   `KAC_STATIC_ASSERT(flow_buckets_range, Buckets >= 4 && Buckets <= FlowBucketsFull)
   `KAC_ASSERT_HANDSHAKE(key_bus, key_valid_i, key_ready_o, {key_table_i, key_tag_i, key_i})
