@@ -288,14 +288,14 @@ Aging is off after reset. When ``AGE_CTRL`` enables it, the block runs an aging 
 
 - A bad slot is cleared and counted as a scrub.
 - A valid, clean, static slot is left alone.
-- A valid, clean, non-static slot that a lookup hit before the step read it gets age 0. A hit counts even when its refresh has not yet been applied.
+- A valid, clean, non-static slot with a refresh pending gets age 0. A hit on a slot whose age is not zero posts a refresh, and a hit whose read came before the step's read counts even when its refresh has not yet been applied. A hit on a slot whose age is zero posts nothing.
 - Any other valid, clean, non-static slot gets its age plus one. When that value reaches or passes ``AGE_LIMIT``, the slot is cleared instead, counted as an eviction and out of the occupancy, and its table ID and flow ID are pushed into the eviction queue, way 0 before way 1 and slot 0 first.
 
 The period counter restarts when a step is taken, so steps are taken at least ``AGE_PERIOD`` cycles apart. A write of ``AGE_PERIOD`` applies at once to the wait for the next step, counted from the last step taken. A due step waits while the eviction queue has fewer than eight free entries, while a command runs, and behind pending refreshes. While it waits no further step is due, so no step is skipped and no eviction report is lost, and the sweep is slowed. Disabling aging stops steps that are not yet taken and keeps the scan index. Enabling it restarts the period counter. ``AGE_LIMIT`` applies to the steps taken after its write.
 
 A hit on a valid, non-static slot whose age is not zero posts a refresh of its position, and the block sets that slot's age to zero with a read-modify-write of the one bucket. A refresh applies only to a valid, clean slot and leaves its other fields as they are. A refresh that names a slot whose flow has moved or been deleted since the hit changes the age of what is there now, which can only delay an eviction. Refreshes are never dropped.
 
-Only aging steps raise ages, and refreshes and moves only clear them. So, with the limit L, a flow hit within the last L - 1 sweeps is never evicted, and a non-static flow that is not hit is evicted by the L-th step at its buckets' index after its last hit, insertion or move. That is at most L sweeps, plus the time that steps waited, after its last hit. A static flow is never evicted. A flow updated by ``INSERT`` keeps its age.
+Only aging steps raise ages, and refreshes and moves only clear them. So, with a limit L of 2 or more, a flow hit within the last L - 1 sweeps is never evicted, and a non-static flow that is not hit is evicted by the L-th step at its buckets' index after its last hit, insertion or move. That is at most L sweeps, plus the time that steps waited, after its last hit. A static flow is never evicted. A flow updated by ``INSERT`` keeps its age. With ``AGE_LIMIT`` 1 every non-static flow is evicted at the first step at its index after its insertion or move, whatever its hits, because a hit on a slot of age zero posts no refresh.
 
 Eviction queue
 ~~~~~~~~~~~~~~
@@ -486,7 +486,7 @@ When requests meet on one address or resource, the outcome is as follows.
    * - A refresh and a move of the same flow
      - The refresh names the old position. If the move has already written that slot, the refresh clears the age of the flow now there. The moved flow itself has age 0
    * - An aging step and a hit on a slot of its buckets
-     - A hit whose read came before the step's read counts for that step, and the slot gets age 0. A hit whose read comes after the step's write posts its refresh against the new age
+     - A hit on a slot with a non-zero age whose read came before the step's read counts for that step, and the slot gets age 0. A hit on a slot of age zero does not count. A hit whose read comes after the step's write posts its refresh against the new age
    * - A read of ``EVICT`` and a step that pushes reports
      - Both take place, and no report is lost or returned twice
    * - A write and a read accepted in the same cycle on the host port
@@ -498,7 +498,7 @@ When requests meet on one address or resource, the outcome is as follows.
    * - A ``TABLE`` write with flows installed, or with keys in flight
      - Applies to keys and commands from the write response on, and possibly to keys in flight. Stored flows are not changed (see Keys and tables)
    * - An ``AGE_CTRL`` or ``AGE_PERIOD`` write with flows installed
-     - Applies from the next step. Stored ages are kept, so a lower limit evicts flows whose age has reached it at their next step
+     - A limit applies to the steps taken after the write, and a period to the wait in progress. Stored ages are kept, so a lower limit evicts flows whose age has reached it at their next step
    * - A reset in the middle of a command
      - The command is dropped without a response, and the table is emptied by the init sweep
 

@@ -2,7 +2,6 @@
 
 module kac_key_src
   import kac_pkg::*;
-  import kac_ref_pkg::*;
 (
     input  logic              clk_i,
     input  logic              rst_ni,
@@ -63,20 +62,6 @@ module kac_key_src
     @(negedge clk_i);
     valid_q = 1'b0;
     drive_time = $realtime;
-  endtask
-
-  task automatic send(input int index);
-    send_raw(keys[index].table_id, keys[index].key, index);
-  endtask
-
-  // Send keys first to first + count - 1 of the case
-  task automatic send_range(input int first, input int count);
-    int abort_mark;
-    abort_mark = aborted;
-    for (int index = first; index < first + count; index++) begin
-      send(index);
-      if (aborted != abort_mark) return;
-    end
   endtask
 
 endmodule

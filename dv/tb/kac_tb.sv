@@ -544,6 +544,20 @@ module kac_tb;
              accepted, results, max_outstanding);
   endtask
 
+  task automatic send_case_key(input int index);
+    u_keys.send_raw(keys[index].table_id, keys[index].key, index);
+  endtask
+
+  // Send every key of the case once, unless reset cuts the pass off
+  task automatic send_case_keys();
+    int abort_mark;
+    abort_mark = u_keys.aborted;
+    foreach (keys[index]) begin
+      send_case_key(index);
+      if (u_keys.aborted != abort_mark) return;
+    end
+  endtask
+
   // Send every key, repeating the set while the rest of the program runs
   task automatic run_traffic(bit with_program);
     bit program_done;
@@ -560,7 +574,7 @@ module kac_tb;
       end
       begin
         do begin
-          u_keys.send_range(0, keys.size());
+          send_case_keys();
           passes++;
           $display("[%0d] key pass %0d sent", cycle, passes);
         end while (!program_done);
@@ -635,7 +649,7 @@ module kac_tb;
     foreach (keys[idx]) begin
 
       // Send one key and let the engine drain
-      u_keys.send(idx);
+      send_case_key(idx);
       wait_results();
       sent++;
       ctx = u_fmon.last_ctx;

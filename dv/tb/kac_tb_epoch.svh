@@ -306,7 +306,7 @@
       end
       begin
         do begin
-          u_keys.send_range(0, keys.size());
+          send_case_keys();
           passes++;
           $display("[%0d] key pass %0d sent", cycle, passes);
         end while (!host_done);

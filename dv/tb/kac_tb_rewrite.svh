@@ -121,7 +121,7 @@
     fork
       begin
         for (int pass = 0; pass < passes; pass++) begin
-          u_keys.send_range(0, keys.size());
+          send_case_keys();
           $display("[%0d] key pass %0d sent, %0d commits so far", cycle, pass + 1, commits);
         end
         traffic_done = 1'b1;

@@ -203,7 +203,7 @@
     abort_mark = u_axi.aborted;
     $display("[%0d] traffic before reset", cycle);
     fork
-      u_keys.send_range(0, keys.size());
+      send_case_keys();
       begin
         while (u_axi.aborted == abort_mark) begin
           u_axi.write(RegStage0 + AxiAddrW'(4 * $urandom_range(StageWords - 1, 0)), $urandom,
@@ -303,7 +303,7 @@
     changes = 0;
     fork
       begin
-        u_keys.send_range(0, keys.size());
+        send_case_keys();
         traffic_done = 1'b1;
       end
       begin
