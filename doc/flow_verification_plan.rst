@@ -1,0 +1,615 @@
+Kerry-ACL flow table verification plan
+======================================
+
+The flow table (``kac_flow_top``) is verified at the top level against a reference model written from the Kerry-ACL flow table interface specification. The model keeps the installed flows as a plain map from table ID and masked key to the flow, and it knows nothing of slots or cuckoo moves. Where a test needs to know where a flow is placed, a Python case generator predicts it from the placement rules of the specification and writes the expected outcome, moves and position into the case. The update engine (``kac_flow_upd``), the only writer of the flow memory, also has a testbench of its own.
+
+Testbench
+---------
+
+The testbench (``kac_flow_tb``) is module-based SystemVerilog with tasks. It drives the block through its ports and runs one test per simulation, chosen with ``+test=<name>``. Its parameter ``Buckets`` is passed to the block. ``make`` builds it twice, at the product size of 1,024 buckets per way and at 16 buckets per way for the tests that fill buckets, force collisions or need short aging sweeps. Each test starts with a reset of eight cycles, waits for the init sweep and checks ``ID``, ``VERSION`` and ``PARAMS``.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 24 76
+
+   * - Part
+     - Role
+   * - ``kac_flow_tb``
+     - Clock, reset, the block (``dut``), the scoreboard, the command tasks that check each outcome against the model, the whole-table read-back, fault injection, the reset and port checks and the cycle watchdog
+   * - ``kac_flow_tests.svh``
+     - The directed test bodies, included in ``kac_flow_tb``
+   * - ``kac_flow_gen_tests.svh``
+     - The case file reader, the script runner, and the tests on generated sets, the target tests among them
+   * - ``kac_flow_ref_pkg``
+     - The reference model (see Reference model)
+   * - ``kac_crc_pkg``
+     - The testbench's own byte-wise CRC-32. Each test first checks it against the check value 0xCBF43926 of the string "123456789"
+   * - ``kac_axil_master``
+     - AXI4-Lite master shared with the other testbenches. Valid delays of 0 to 3 cycles with write address and data offered together, ``bready`` and ``rready`` high on 70% of cycles, random strobes and protection bits, and an abort when reset comes. It fails the test when address and data are accepted in different cycles, when a second write or read is accepted while one is open, or when a response changes before it is taken. ``+axi_fast`` removes the delays and stalls
+   * - ``kac_key_src``
+     - Key source shared with the other testbenches, with random stalls (``+key_stall``, default 10%) and incrementing tags. The tests choose every key
+   * - ``kac_res_sink``
+     - Result receiver that is always ready (``+sink_always``), ready on a random share of cycles (``+sink_ready``, default 60%), or ready in bursts between long stalls
+
+Commands, settings, checks and fault injection run one at a time in a single harness process. ``EVICT`` is read by a second process, so that reports can be taken while a command runs.
+
+A few tests watch internal signals of ``kac_flow_top`` to place their stimulus in time or to count an event. ``flow_hash`` reads the bucket pair on the front end's read request (``u_front.req_o``). ``flow_hit_before_step`` and ``flow_f3_chain`` watch the update engine's requests and grants (``upd_req``, ``upd_gnt``) and the lookup grant (``lookup_req_valid``, ``lookup_req_ready``). ``flow_f1`` watches the refresh queue level (``refresh_count``). Fault injection and the read-back at 1,024 buckets reach the RAM arrays behind ``kac_ram_sp``. Expected values still come from the model or the case files.
+
+Case files
+----------
+
+The tests on generated sets read a case directory under ``build/flow_cases``. ``make flow-cases`` runs ``python3 dv/scripts/kac_flow_cases.py --out build/flow_cases``, which writes all of them, and you can name cases after ``--out`` to write only those. The seeds are fixed, so each run writes the same files. Each directory holds ``script.txt`` and, where the case has them, ``keys.txt`` and ``hash.txt``.
+
+The generator uses ``dv/scripts/kac_flow_sets.py``, written from the interface specification (sections Keys and tables, Hash, Commands, and Cuckoo search and moves). It holds the key fields and their IPv4 mask, the hash through ``zlib.crc32``, realistic flow sets, and a placement model of the bucket pairs. The model places a flow as ``INSERT`` does without moves and runs the cuckoo search with a victim drawn by the caller, because the design's LFSR cannot be seen from outside. A key is forced onto chosen buckets by solving for the 32 bits of its source address field at key bits 199:168, which the IPv4 mask keeps.
+
+A realistic set has a few servers in each table, each offering one to three common services, and many clients. Four connections in five run from client to server. IPv4 clients come from the private ranges and from random space, and IPv6 addresses from 2001:db8::/32. The eight tables get a random mix of key types with two to five IPv6 tables, and 5% of the flows are static.
+
+Every case is checked as it is written. The hash message layout, the IPv4 mask and the bucket bits are checked against known answers first. Forced keys must land on their buckets, each forced chain must have its stated length whatever victims the LFSR draws (64 trials with random victims), and the predicted table must hold each flow once, in one of its two buckets. A failed check stops the script with a non-zero exit.
+
+Fields are separated by one space and a line that starts with ``#`` is a comment. Tables, ways, buckets, slots and counts are decimal. Keys are 74 hexadecimal digits, most significant first, as sent on the key bus or staged in ``STAGE_KEY0`` to ``STAGE_KEY9``. An IPv4 key may carry noise in the address bits that its table ignores. Actions and flow IDs are 4 hexadecimal digits.
+
+``script.txt`` holds the host operations, which the test runs in order.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 40 60
+
+   * - Line
+     - Action
+   * - ``buckets B``
+     - The case is for a build with B buckets per way. Always the first line. The test fails when the build has another size
+   * - ``table T TYPE DEFAULT``
+     - Write ``TABLE<T>`` with key type ``ipv4`` or ``ipv6`` and the default action
+   * - ``kick N``
+     - Write ``KICK_BOUND`` with N
+   * - ``insert T KEY ACTION FLOW STATIC OUTCOME MOVES WAY BUCKET SLOT``
+     - Run ``INSERT``. OUTCOME is ``inserted``, ``updated``, ``full`` or ``any`` (inserted or full). MOVES is the moves field of ``STATUS``, and WAY BUCKET SLOT the position in ``RESULT_POS``. A ``-`` in any of these four fields leaves it open, where the rules leave it to a victim drawn by the LFSR or to cuckoo moves earlier in the load
+   * - ``delete T KEY OUTCOME WAY BUCKET SLOT``
+     - Run ``DELETE``, outcome ``deleted`` or ``not_found``
+   * - ``search T KEY OUTCOME WAY BUCKET SLOT``
+     - Run ``SEARCH``, outcome ``found`` or ``not_found``
+   * - ``count WAY BUCKET N``
+     - The bucket holds N valid slots. The test reads its four slots with ``READ`` and counts the valid, clean ones
+   * - ``flush``
+     - Run ``FLUSH_ALL``
+   * - ``snapshot``
+     - Read every slot of the table, with ``READ`` on builds of up to 64 buckets and from the RAM arrays otherwise
+   * - ``unchanged``
+     - Read every slot again and compare it with the last snapshot
+   * - ``watch T KEY``
+     - Send this key again and again, one a cycle with the other watched keys, while the next ``insert`` line runs. The list is cleared after that insert
+   * - ``mark NAME [N]``
+     - A point that the test acts on (below)
+
+``mark chain N`` comes before the lines that build a forced chain of N victims, whose last ``insert`` line is the one that moves. ``mark traffic`` is where a test may start its keys while the rest of the script runs. ``mark fill N`` starts ``insert`` lines that run only until the table holds N flows, and the rest of them up to the next mark are skipped. The test fails when the fill ends short of N. ``mark measure`` starts the pairs of a deletion and an insertion that the target tests time.
+
+``keys.txt`` holds lookup keys, one a line, as ``T KEY EXPECT ACTION FLOW``. EXPECT is ``hit`` or ``miss``, ACTION the flow's action or the table's default action, and FLOW the flow ID or ``0000``. The expectation holds for the table as it stands at the first ``traffic``, ``fill`` or ``measure`` mark, or at the end of the script when there is none. A miss key is never the key of any flow of the case. Half the keys of the realistic sets hit installed flows. A miss is a flow's key with one source-port bit flipped, a flow's key in another table of the same key type, or a new connection.
+
+``hash.txt`` holds hash vectors, one a line, as ``T TYPE KEY WAY0 WAY1``. WAY0 and WAY1 are the way-0 and way-1 buckets of the key under that key type, for the case's bucket count. A TYPE other than the table's current setting asks for a ``TABLE`` write before the key is sent.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 22 10 68
+
+   * - Case
+     - Buckets
+     - Contents
+   * - ``hash_16``, ``hash_1024``
+     - 16, 1,024
+     - 512 vectors. For each table under both key types, the empty key, the all-ones key, a single bit at each field edge (bits 0, 7, 8, 23, 24, 39, 40, 71, 72, 167, 168, 199, 200 and 295), 12 random keys and 4 IPv4 keys with noise in the ignored bits. Each table changes its key type once
+   * - ``placement``
+     - 16
+     - 24 keys forced onto one way-0 bucket, each with one of three way-1 buckets, and 16 onto one way-1 bucket, each with one of two way-0 buckets. 240 insertions, updates, deletions and searches, none of which needs a move, with all positions predicted. Bucket counts at the end, and a key for each flow of the pool
+   * - ``chains``
+     - 16
+     - Forced chains of 0 to 16 victims at the default kick bound, then of 5 victims at bound 5 and of 1 at bound 1, with a flush after each. Each chain ends with its insertion, the counts of the buckets along the path and a ``SEARCH`` of the new flow
+   * - ``kick_bound``
+     - 16
+     - Chains one victim longer than the kick bound (17 at 16, 6 at 5 and 2 at 1). Each insertion is full, a snapshot around it must show the table unchanged, and a ``SEARCH`` must not find the flow
+   * - ``nine_keys_16``, ``nine_keys_1024``
+     - 16, 1,024
+     - Eight flows placed alternately in one bucket pair, then a ninth on the same pair, which must be full at kick bounds 16 and 31 with the table unchanged. Counts of four and four, a ``SEARCH`` of the ninth flow, and each of the nine keys looked up twice
+   * - ``chain_lookups``
+     - 1,024
+     - Six chains of 16 victims at the default bound and two of 31 at bound 31, side by side. Each insertion has all flows of its path buckets and of the new flow's way-1 bucket watched
+   * - ``realistic``
+     - 1,024
+     - 3,000 realistic flows and 6,000 keys, then after ``mark traffic`` 900 commands: deletions, action updates, new flows and searches
+   * - ``load90``
+     - 1,024
+     - 6,963 flows (85% of 8,192), then ``mark fill 7373`` (90%) with 1,200 spare flows and outcome ``any``, 20,000 keys of which half hit flows of the first part, then ``mark measure`` and 1,500 pairs of a deletion of a first-part flow and an insertion of a new one
+   * - ``capacity_0`` to ``capacity_3``
+     - 1,024
+     - 8,704 distinct realistic flows each, with three to six servers per table, each insertion with outcome ``any``. The generator prints where its own model with random victims first fails, as an estimate only
+
+Reference model
+---------------
+
+``kac_flow_ref_pkg`` is written from the interface specification. It holds:
+
+* the installed flows, keyed by table ID and masked key, each with its action, flow ID, static flag, a mark for a flow whose slot a fault has made bad, and the window of cycles in which its last hit or its insertion took place,
+* the key type and default action of each table, and the kick bound,
+* the aging settings, the smallest limit and period in force since reset, and the cycle of the last change,
+* the eviction reports it expects for flows that a command or the read-back found missing,
+* its own counts of lookups, hits, parity results, insertions, failed insertions, deletions and evictions.
+
+It masks keys as the specification does, and it gives the bucket pair from the testbench CRC. The testbench uses the pair to check positions, to track injected faults and to draw keys for chosen buckets. The model does not predict the bucket or slot that a flow takes, nor where a cuckoo path moves it.
+
+Results
+~~~~~~~
+
+The scoreboard records every accepted key with its tag, its acceptance cycle and the answers it may see. Every result must carry the tag of the oldest outstanding key, so that each key gets exactly one result, in key order. Hit, action and flow ID must equal one of the key's answers, and no result bit may be unknown. A key may see the following answers:
+
+* the model's answer when the key was accepted, which is a hit with the flow's action and flow ID or a miss with the table's default action and flow ID zero,
+* while a command changes a flow, from its ``COMMAND`` write to its response, the result of the command as well. ``INSERT`` adds the new or updated flow, ``DELETE`` and ``INVALIDATE`` a miss for their flow, ``FLUSH_TABLE`` a miss for any key of the table and ``FLUSH_ALL`` a miss for any key. Keys outstanding when the write is issued get the new answer too, and the model takes the change at the response,
+* while a ``TABLE`` write is open, the answers under the new key type and a miss with the new default action for keys of that table, and a miss with the new default action for its outstanding keys,
+* a miss with the default action for a non-static flow once aging may have evicted it (see Aging and evictions),
+* a miss for a flow whose slot a fault has made bad.
+
+Flows carried along a cuckoo path keep their single answer, so a lookup that misses a moved flow fails the test. The parity flag may be set only with a miss, and only when a bad slot lay in the key's buckets at some time between its acceptance and its result. It must be set on a miss when a bad slot that is not in doubt lay in the buckets from the key's acceptance to its result and no hit was possible.
+
+The test also stops on any of the following:
+
+* a result with no outstanding key,
+* a result dropped or changed before ``res_ready_i``,
+* a key accepted less than B cycles after reset, inside the init sweep,
+* any ready or valid output high while ``rst_ni`` is low, from the first clock edge after it falls,
+* a host response other than the one expected, or a host protocol error,
+* no end within ``+max_cycles`` cycles.
+
+Commands
+~~~~~~~~
+
+Each command is issued by a task that stages only the staging registers whose contents change, writes ``COMMAND``, and reads ``STATUS``, ``RESULT_POS`` and, after a found ``SEARCH`` or a ``READ``, the read-back registers. The task then compares them with the model.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 22 78
+
+   * - Command
+     - Checks
+   * - Every command
+     - ``STATUS`` has busy clear after the response, its reserved bits zero and the code of the command written. Its moves field is zero unless the outcome is inserted, and the bad-slot bit is as predicted from the injected faults where they are known. The valid bit of ``RESULT_POS`` is set for inserted, updated, deleted and found and clear otherwise, its bucket is below B and its reserved bits are zero
+   * - ``INSERT``
+     - Updated when the model holds the flow, inserted or full otherwise, with at most ``KICK_BOUND`` moves and the position in one of the key's two buckets. In ``flow_random16`` an insertion may not be full below half load
+   * - ``DELETE``
+     - Deleted when the model holds the flow and not found otherwise, with the position in one of the key's buckets
+   * - ``SEARCH``
+     - Found or not found as in the model. The read-back must hold the table ID, the masked key, the action, flow ID and static flag of the model, all three valid copies, clean set and an age parity that matches the age
+   * - ``READ``
+     - Done. The valid bit must be the majority of the three copies, clean never set without valid, and the bad-slot bit equal to valid and not clean. A clean slot must hold a model flow with its fields, in one of its buckets
+   * - ``INVALIDATE``
+     - Done. The slot is read with ``READ`` first, and the model drops the flow it held
+   * - ``FLUSH_TABLE``, ``FLUSH_ALL``
+     - Done. The model drops the flows of the table, or all of them
+
+Where the injected faults are known, ``SCRUB_POS`` is checked after each write that scrubs. It must name the first bad slot of the write, way 0 before way 1 and then by slot, and for a flush the first bad slot of the highest bucket index that held one.
+
+Whole-table read-back
+~~~~~~~~~~~~~~~~~~~~~
+
+Tests read back the whole table at chosen points and at their end, while no command runs. On builds of up to 64 buckets each slot is read with ``READ`` through the host port. At 1,024 buckets the RAM arrays are read directly at a falling clock edge. The read-back checks that:
+
+* every valid slot has all three valid copies set, and every empty slot is all zeros,
+* every clean slot holds a model flow with its action, flow ID and static flag, in one of its two buckets, and no flow is held twice,
+* a bad slot appears only where a fault was injected, or in the next bucket of the chain for a victim that was moved bad,
+* every model flow is present, unless aging may have taken it, in which case its report is expected later,
+* ``OCCUPANCY`` equals the number of valid slots read while aging is off and no injected fault is in doubt, and lies between the model's bounds otherwise.
+
+Aging and evictions
+~~~~~~~~~~~~~~~~~~~
+
+While aging runs, tests read ``EVICT`` every few tens of cycles and at their end. A report must match an installed, non-static flow of that table and flow ID that aging may have taken, or a flow that a command or the read-back already found missing. The report removes the flow from the model. A flow may be taken once (L - 1) x B x ``AGE_PERIOD`` cycles have passed since its last hit or insertion, where L is the aging limit. When the settings changed after that hit, the smallest limit and period in force since reset are used. A non-static flow that is not hit must be reported within L x B x (``AGE_PERIOD`` + 16) cycles of the latest of its last hit or insertion, the last move of any command and the last settings change, plus the cycles that commands ran in that time. ``flow_aging`` checks this deadline for every flow once a sweep.
+
+Counters
+~~~~~~~~
+
+At the end of every test the testbench waits for the last result, takes the remaining eviction reports, and reads the counters. ``LOOKUPS``, ``HITS`` and ``PARITY_ERRORS`` must equal the scoreboard's counts since the last reset, and ``INSERTIONS``, ``FAILED_INSERTIONS`` and ``DELETIONS`` the outcomes of the commands. ``EVICTIONS`` must be at least the reports taken plus those still expected, and at most that number, or 24 more while aging is on (a full queue and the eight slots of one step). ``SCRUBS`` must be at least the scrubs the testbench knows of, and at most that number plus the bad slots in doubt and the scrubs that the testbench leaves open (see Readings of the specification). ``OCCUPANCY`` must be at most the model's count and at least that count less the bad slots in doubt and the flows that aging may have taken.
+
+Fault injection
+---------------
+
+Faults are injected by flipping one bit of a slot in the RAM array behind ``kac_ram_sp`` (``u_mem.g_way[w].u_ram.mem``) at a falling clock edge. A flip of a bit below the valid copies in a valid slot makes it a bad slot. The model then marks the flow as damaged, so that its lookups must miss, ``SEARCH`` and ``DELETE`` must not find it, and an ``INSERT`` of its key writes it anew. Keys already in flight on that bucket pair may then see the parity flag, and keys of the flow may also see a miss. A flip of one valid copy, or of any bit of an empty slot, leaves a slot that only differs from what the block writes. The read-back then expects three copies or all zeros once the word has been written again.
+
+The testbench keeps a list of the faults until a write of their word clears them. A cleared bad slot counts as an expected scrub and drops the damaged flow from the model. The bad-slot bit of ``STATUS`` is predicted from the faults in the words that a command reads. A fault is in doubt while a command runs, after a move chain, and once aging has been on since the last reset, because refreshes and steps can then rewrite its word at any time. For a fault in doubt the parity flag and the bad-slot bit are accepted either way, and ``SCRUBS`` and ``OCCUPANCY`` within bounds.
+
+Tests
+-----
+
+You run a test with ``make run-<test>``, for example ``make run-flow_basic``, which builds the binary of the test's size and generates the cases if needed. ``dv/tb/flow_tests.mk`` and ``dv/tb/flow_gen_tests.mk`` list the tests, the ones run at 16 buckets, the case of each test and its plusargs. A test reads the case named like itself without the ``flow_`` prefix, unless its list names another. Unless the table says otherwise, keys are offered with stalls of 10% and results taken on 60% of cycles, and the host port has random delays. Many tests at 16 buckets run with ``+axi_fast``.
+
+Directed tests
+~~~~~~~~~~~~~~
+
+.. list-table::
+   :header-rows: 1
+   :widths: 20 9 61 10
+
+   * - Test
+     - Buckets
+     - Drives and checks
+     - Finding
+   * - ``flow_regs``
+     - 1,024
+     - Reset values of every register (``KICK_BOUND`` 16, ``AGE_CTRL`` 0x300, ``AGE_PERIOD`` 65,536, and zero for the others apart from ``ID``, ``VERSION`` and ``PARAMS``, ``COMMAND`` included). ``KICK_BOUND`` written 0 reads 1 and wider values are cut to 5 bits. ``AGE_CTRL`` keeps only bits 0 and 10:8 and stores limit 0 as 1. ``AGE_PERIOD`` below 16 reads 16 and all ones is kept. ``TABLE`` and staging registers read back with their unused bits clear. Writes to the read-only registers are OKAY and change nothing. 21 unmapped and unaligned addresses answer SLVERR, with zero on a read and no effect on a write. ``COMMAND`` codes 0, 8 to 15 and 0xFFFFFFF8, and ``READ`` and ``INVALIDATE`` with bucket B or 0xFFFF, answer SLVERR and leave ``STATUS``, ``RESULT_POS`` and the read-back registers as they were. A ``READ`` of the last bucket with bits 31:4 of the code set runs as ``READ``
+     -
+   * - ``flow_regs16``
+     - 16
+     - As ``flow_regs`` on the 16-bucket build with no host delays, so that ``PARAMS`` reads 16 and the bucket range of ``READ`` and ``INVALIDATE`` is met at B = 16
+     -
+   * - ``flow_empty``
+     - 1,024
+     - Read-back after the first reset. Then three rounds of 40 flows over eight tables, their lookups, and a reset of 3 to 5 cycles. After each reset the read-back must find an empty table, ``OCCUPANCY``, ``INSERTIONS`` and ``LOOKUPS`` must read zero, and all 40 keys must miss
+     -
+   * - ``flow_basic``
+     - 1,024
+     - Every command on both key types. An IPv4 flow is found and hit by an alias key that differs only in the ignored address bits. The same key in an IPv6 table is a flow of its own, and there the alias key misses. An IPv6 flow is inserted, found and hit, and a key one bit away misses. After a few aging sweeps at limit 7, ``SEARCH`` must show a non-zero age, and an ``INSERT`` by the alias key must update the flow in place, keep its age and replace its action, flow ID and static flag. ``READ``, ``INVALIDATE`` twice, ``DELETE`` twice and by the alias key, then 30 flows in three tables with ``FLUSH_TABLE``, ``FLUSH_ALL``, lookups and read-backs
+     -
+   * - ``flow_random``
+     - 1,024
+     - 2,000 random commands while keys from a pool of up to 600 are offered one a cycle. Half the commands are insertions, of new keys and of pool keys in equal parts. The rest are deletions (15%), searches (15%), ``READ`` at random positions (8%), ``INVALIDATE`` at random positions or at the last returned position (10.5%), ``FLUSH_TABLE`` (1.2%) and ``FLUSH_ALL`` (0.3%). Every 250 commands the key stalls are drawn from 0 to 40% and the result bus from random ready of 20% to 100% or, one time in four, stalls of 20 to 200 cycles. Read-back after the first three full insertions, every 1,000 commands and at the end. Fails unless some insertion, deletion and hit took place
+     -
+   * - ``flow_random16``
+     - 16
+     - As ``flow_random`` with 1,500 commands and no host delays. The table fills, and no insertion may be full below half load
+     -
+   * - ``flow_aging``
+     - 16
+     - Three rounds at limits 7, 1 and 3 for 10, 3 and 5 sweeps at period 16, each on 36 flows in four tables. A third are idle, a third are looked up in turn with one key every three cycles on average, and a third are static. Deadlines are checked once a sweep. At the end all idle flows must have been reported, and no static flow, nor any hit flow at limits above 1. Fails unless an eviction was seen
+     -
+   * - ``flow_evict_full``
+     - 16
+     - 102 insertions of idle flows (80% of the slots), aging at limit 1 and period 16, and no read of ``EVICT``. ``EVICT_LEVEL`` must then be above 8 and at most 16, and over the next 640 cycles neither it nor ``EVICTIONS`` may change, because a step waits for eight free entries. Reports are then popped with gaps of 1 to 60 cycles until all flows have been reported. ``EVICTIONS`` must equal the flows installed, and ``OCCUPANCY`` and ``EVICT_LEVEL`` must read zero
+     -
+   * - ``flow_hit_before_step``
+     - 16
+     - One non-static flow at limit 2 and period 64. In 48 rounds the flow is brought to age 1, and a key is sent 60 to 71 cycles after the step at the index before the flow's, so that its read lands around the step at the flow's index. A lookup granted before the step's locking read must save the flow, and a later one must leave it evicted. Fails unless some lookup was granted in the cycle just before a step's read and some after it
+     -
+   * - ``flow_f1``
+     - 16
+     - A forced chain of eight static flows in table 3, and 40 non-static flows off the chain in tables 0 and 1. After several aging sweeps at limit 7 the table-0 flows are looked up one a cycle with no back-pressure, so that their refreshes pile up. ``FLUSH_TABLE`` of table 1 runs under these lookups, then again with result ready 50%, then the chain insertion with eight moves under result stalls of 5 to 40 cycles. Fails if the refresh queue never held eight entries, if the insertion did not make eight moves, or if a flow hit at full rate was evicted
+     - F1
+   * - ``flow_f3_slices``
+     - 16
+     - For each of the 12 parity slices (body slices 0 to 10 and the age), a flow is placed with a neighbour in the same bucket and one bit of the slice or its parity bit is flipped. Lookups of the flow and of an absent key on its pair must miss with the parity flag and the neighbour must hit without it. ``SEARCH`` must return not found with the bad-slot bit, ``READ`` must show the slot valid and not clean, and ``OCCUPANCY`` must be unchanged. One write then clears it, in turn a ``FLUSH_TABLE`` of another table, an ``INVALIDATE`` or a ``DELETE`` of the neighbour, and an ``INSERT`` into its bucket. That command must report the bad slot, ``SCRUBS`` and ``SCRUB_POS`` must show the scrub, both lookups must then miss without the flag, and the flow must insert again
+     - F3
+   * - ``flow_f3_chain``
+     - 16
+     - A forced chain of ten moves. Three of the four flows in the middle bucket are made bad beforehand. The fourth, the only victim the search can take there, is flipped after the search has read that bucket. The insertion must still make ten moves and report the bad slot. The victim's key must then miss with the parity flag, a ``DELETE`` of it must return not found and report the bad slot, and its key must then miss without the flag. Counters, ``OCCUPANCY`` and read-back are checked in between
+     - F3
+   * - ``flow_f5``
+     - 16
+     - 60 flows in three tables. One valid copy is flipped in a full slot and in an empty slot, all keys are looked up twice, and ``OCCUPANCY`` and the read-back must be unchanged. The flipped slots are then rewritten, after fresh flips each time, by aging sweeps (which must leave no flipped copy), by a ``FLUSH_TABLE`` of an empty table, by ``INVALIDATE`` of both slots and by ``FLUSH_ALL``. ``OCCUPANCY`` must follow the model throughout
+     - F5
+   * - ``flow_init``
+     - 1,024
+     - Two rounds of a 4-cycle reset with no host delays. A ``TABLE`` write is offered at once, then a key, an ``ID`` read and a command (``INSERT``, then ``FLUSH_ALL``) together. The read must be answered and the ``COMMAND`` write accepted within B/2 cycles of reset. The key must not be accepted and the command must not be answered before B cycles
+     -
+   * - ``flow_reset_traffic``
+     - 1,024
+     - Four rounds of 50 flows looked up one a cycle with key stalls of 10% and random or long result stalls. After 100 to 400 cycles a ``LOOKUPS`` read is offered, and in the next cycle reset is asserted for 1 to 4 cycles. In the first cycle after reset a ``STATUS`` read, which must be accepted in that cycle and read zero, and a key are offered. The key must wait for the init sweep, the model must be empty, ``OCCUPANCY`` must read zero, the counters must agree and no flow may hit after the reset. The test does not require the ``LOOKUPS`` read to be still open when reset comes
+     -
+   * - ``flow_reset_command``
+     - 1,024
+     - Three rounds of 40 flows and a ``FLUSH_TABLE`` or ``FLUSH_ALL`` cut by a reset B/2 to 2B cycles after its ``COMMAND`` write. The write must get no response. A ``STATUS`` read and a key are offered in the first cycle after reset as in ``flow_reset_traffic``, and ``STATUS`` must read zero. A 1-cycle reset then follows, and a ``SEARCH`` written during the init sweep must not be answered before B cycles
+     -
+   * - ``flow_key_type``
+     - 1,024
+     - Table 2 changes from IPv4 to IPv6 while its flow is looked up one a cycle, by its key with noise in the ignored bits and by the masked key. The masked key must then hit, a key with the upper address bits set must miss, and ``SEARCH`` must find the flow. In table 3 a wide IPv6 flow (upper address bits set) and a narrow one are installed, and the table changes to IPv4. The wide flow must miss, and ``DELETE`` and ``SEARCH`` must return not found for it, the narrow one must hit, and an ``INSERT`` of the wide key must install a new, masked flow that hits. ``INVALIDATE`` by position removes the stranded flow. Back at IPv6 the masked key must hit the new flow and the wide key miss
+     -
+   * - ``flow_counters``
+     - 16
+     - The table is filled until eight insertions are full, then 300 lookups, a flipped key bit whose lookup must return the parity flag, 20 random keys, a deletion of every seventh flow, and aging at limit 1 for several sweeps with ``EVICT`` read. Counters are compared after each stage. Fails unless evictions, scrubs, parity results and deletions all took place
+     -
+   * - ``tb_kac_flow_upd``
+     - 16
+     - The update engine alone against a model of the memory, the arbiter and the age unit (see Update engine testbench). Placement, nine flows on one pair at three kick bounds, parity faults against eight kinds of write, flipped valid copies, forced chains of 1 to 7 victims, aging, refreshes during flushes and moves, resets in mid-command, and 5,500 random commands
+     - F1, F2, F3, F5
+
+Tests on generated sets
+~~~~~~~~~~~~~~~~~~~~~~~
+
+These tests run the script of their case through the command tasks, so the model checks each command as in the directed tests. Each script line adds its own checks of the outcome, the moves and the position that it gives. An insertion whose line expects full must also end within 64 + 16 x ``KICK_BOUND`` cycles. Keys from ``keys.txt`` are sent in file order, and each result is compared with the file as well as with the model, with the parity flag clear. A script with chains reads back the whole table at each chain after the first, and each script test reads it back at the end.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 20 9 61 10
+
+   * - Test
+     - Buckets
+     - Drives and checks
+     - Finding
+   * - ``flow_hash``
+     - 1,024
+     - Case ``hash_1024``. Every vector is sent as a key, with no key stalls, after a ``TABLE`` write where its key type differs. The bucket pair and table ID on the front end's read request must equal the vector, compared in the low log2 B bits of each bucket field. The results are checked as misses
+     -
+   * - ``flow_hash_16``
+     - 16
+     - As ``flow_hash`` on case ``hash_16``
+     -
+   * - ``flow_placement``
+     - 16
+     - Case ``placement``, with key stalls of 20% and result ready 50%. Outcomes and positions as predicted, the bucket counts, and every key against ``keys.txt``
+     -
+   * - ``flow_chains``
+     - 16
+     - Case ``chains``. Each chain insertion must be inserted with its length in moves at way 0 of the first path bucket, and the bucket counts along the path must match
+     -
+   * - ``flow_kick_bound``
+     - 16
+     - Case ``kick_bound``. Each insertion must be full within the time limit, leave all slots as they were (by ``READ``), and a ``SEARCH`` of the flow must return not found
+     -
+   * - ``flow_nine_keys``
+     - 16
+     - Case ``nine_keys_16``. The ninth insertion must be full at bounds 16 and 31, in bounded time, with all slots unchanged, and both buckets must still hold four flows
+     - F2
+   * - ``flow_nine_keys_1024``
+     - 1,024
+     - As ``flow_nine_keys`` on case ``nine_keys_1024``, with the snapshot read from the RAM arrays
+     - F2
+   * - ``flow_chain_lookups``
+     - 1,024
+     - Case ``chain_lookups``, results always taken. During each chain insertion the watched keys are sent one a cycle. Each watched lookup from before to after the insertion must hit, and the keys accepted while the ``COMMAND`` write is open must number at least a fifth of its cycles
+     -
+   * - ``flow_realistic``
+     - 1,024
+     - Case ``realistic``, with key stalls of 20% and result ready 50%. The load, then the 6,000 keys against ``keys.txt``, then the 900 commands while 24,000 keys drawn at random from the case are looked up. Read-back at the end
+     -
+
+Target tests
+~~~~~~~~~~~~
+
+The target tests run at 1,024 buckets with no host delays. Throughput is the number of cycles from the first key accepted to the last result, divided by the number of results. Latency runs from the cycle in which a key is accepted to the first cycle in which its result is valid.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 24 14 42 20
+
+   * - Test
+     - Case
+     - Drives
+     - Target
+   * - ``flow_throughput``
+     - ``load90``
+     - Load to 7,373 flows (90%), then the 20,000 keys offered one a cycle with no stalls and no back-pressure, each checked against ``keys.txt``. Read-back at the end
+     - At most 1.05 cycles per lookup
+   * - ``flow_throughput_updates``
+     - ``load90``
+     - As ``flow_throughput``, with aging on at limit 7 and period 16, while the host runs the 1,500 measured pairs back to back. The lookups are checked against the model only. The test holds a check that the pairs last as long as the lookups, but it cannot fail as written, because the flag it tests is always set by then
+     - At most 8.6 cycles per lookup
+   * - ``flow_latency``
+     - ``realistic``
+     - Load to ``mark traffic``, then the first 400 keys one at a time on an idle engine, each after the previous result and four idle cycles
+     - At most 12 cycles, worst case over the keys
+   * - ``flow_insert_time``
+     - ``load90``
+     - Load to 90%, then the 1,500 measured pairs while keys of the case arrive at a mean of one per 8.6 cycles. Each insertion is timed from the acceptance of its ``COMMAND`` write to its response, whether inserted or full. Read-back at the end
+     - Mean at most 64 cycles
+   * - ``flow_capacity_0`` to ``flow_capacity_3``
+     - ``capacity_0`` to ``capacity_3``
+     - Insertions into an empty table until the first full outcome, which must come before the 8,704 flows run out. The share is the flows held then over the 8,192 slots. Read-back at the end
+     - First failed insertion at 90% or more, for each of the four sets
+
+A target test prints one line per figure, in the form ``FIGURE flow_latency <value> (target <= 12.00)``, with ``MISSED`` appended when the target is not met. It then finishes its other checks and fails with the reason ``missed target``. The figures themselves are not part of this plan.
+
+Update engine testbench
+-----------------------
+
+``tb_kac_flow_upd`` drives ``kac_flow_upd`` at 16 buckets per way. Its memory holds two ways with the read data held on the outputs until the next read, and starts with random contents, so the init sweep must clear it. It also forms the slot status that the match unit gives for engine reads. An arbiter keeps lookups out for three cycles after a locking read and otherwise alternates between random lookups and the engine. A model of ``kac_flow_age`` posts refreshes, raises aging steps with their own period and limit, and returns the age decisions of the specification: a bad slot cleared as a scrub, a static slot kept, a slot with a queued or posted refresh set to age 0, and any other valid slot aged by one or evicted at the limit.
+
+The testbench runs these phases in order:
+
+* an ``INSERT`` presented during reset, which must run after the sweep into slot 0 of its way-0 bucket,
+* placement on one bucket pair (the emptier bucket, way 0 on a tie, the lowest free slot, and an update in place that keeps the age),
+* nine flows on one pair, where the ninth must be full after min(bound, 8) kicks at bounds 16, 8 and 3, and leave the pair unchanged,
+* ``SEARCH``, ``READ`` and ``INVALIDATE`` on valid, empty and missing slots,
+* a flipped bit in each of the 12 parity slices, met in turn by ``FLUSH_TABLE``, ``INVALIDATE``, ``DELETE``, an ``INSERT`` into its bucket, an aging step, a refresh, ``SEARCH`` then ``INVALIDATE``, and ``READ`` then ``INSERT``, after which no bad slot may remain,
+* one flipped valid copy in 24 rounds, rewritten by a step, a flush or an invalidation,
+* forced chains of 1 to 7 victims preloaded into the memory, some with bad filler slots so that each victim is known, at kick bounds from 2 to 31 with two of them full at the bound, one with a victim made bad during the moves, and three with refreshes posted on the path,
+* aging at limit 2 with lookups, refreshes and a flush in the middle,
+* six flushes with refreshes posted on 60% of cycles,
+* six resets 1 to 40 cycles into a flush, with an ``INSERT`` held through the reset that must leave exactly one flow,
+* 2,500 random commands with aging, then 3,000 near a full table with bits flipped on 3% of commands, with the kick bound, lookup rate, refresh rate and aging settings drawn anew every 200 commands.
+
+It checks each engine access against its own model of the read-modify-write that the access belongs to. Keyed commands must read both ways at the key's pair, ``READ`` and ``INVALIDATE`` the bucket of their position, and a flush each index in turn. Each kick must read the other bucket of a victim that the rules allow, on one of the candidate paths that the testbench follows, because the LFSR cannot be seen. Every write must come three cycles after its locking read, in its ways and buckets, and equal the word the model forms for the insertion, update, deletion, invalidation, flush, refresh, aging step or move. A search may end full only at the kick bound or at a bucket with no eligible victim. In addition:
+
+* no write falls outside a read-modify-write, and no read falls in the init sweep, which must clear every word within B + 8 cycles,
+* every installed flow is in one of its two buckets in each cycle in which the memory changed,
+* at quiet points every clean slot is one installed flow with its fields, and ``occupancy_o``, the scrub and eviction counts and the scrub positions match the model,
+* the outcome, bad-slot bit, moves, position and returned slot of each command match, and the command counts agree one cycle after it is done,
+* a command ends within 64 cycles plus 16 for each access it may make, a waiting lookup is granted within four cycles, a popped refresh is the next read-modify-write, a refresh waits at most 800 cycles, and an idle engine takes a due step within 24 cycles.
+
+The testbench also keeps its own list of cases, and it fails when one of them was never seen: ``insert_way0``, ``insert_way1``, ``insert_updated``, ``update_keeps_age``, ``insert_into_bad_slot``, ``chain_short``, ``chain_3_or_more``, ``full_at_bound``, ``full_exhausted``, ``bad_victim_moved``, ``victim_flipped_before_move``, ``refresh_in_move_chain``, ``refresh_in_command``, ``refresh_in_flush``, ``eviction``, ``step_hit``, ``step_waits_for_command``, ``lookup_waits_for_engine``, ``engine_waits_for_lookup``, ``reset_mid_command`` and ``command_at_reset_release``. Its hash model is checked against three values from ``zlib.crc32`` before it starts.
+
+Cover points
+------------
+
+Each point below is one concurrent cover written with ``KAC_COVER`` in the unit that holds its state. The top-level testbench has no covers of its own. ``make coverage`` runs no top-level flow test and compiles only the covers of ``kac_flow_upd``, through ``tb_kac_flow_upd`` (see Not verified yet), so the table does not name the tests that hit each point.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 18 28 54
+
+   * - Unit
+     - Cover
+     - Shows
+   * - ``kac_flow_front``
+     - ``front_full_rate``
+     - Keys are accepted in four cycles in a row
+   * - ``kac_flow_front``
+     - ``front_full_stall``
+     - Stages A and R both hold a lookup, the read is not granted, and another key is offered
+   * - ``kac_flow_front``
+     - ``front_room_wait``
+     - A lookup waits in stage R because the match unit reports no room
+   * - ``kac_flow_mem``
+     - ``mem_lookup_waits_lock``
+     - A lookup is granted after waiting the full four cycles
+   * - ``kac_flow_mem``
+     - ``mem_lookup_wins_tie``
+     - A lookup is granted while the update engine also requests
+   * - ``kac_flow_mem``
+     - ``mem_upd_wins_tie``
+     - The update engine is granted outside a lock while a lookup waits
+   * - ``kac_flow_mem``
+     - ``mem_one_way_write``
+     - The update engine writes one way only
+   * - ``kac_flow_match``
+     - ``match_queue_full``
+     - The result queue holds eight results
+   * - ``kac_flow_match``
+     - ``match_full_rate``
+     - A result is pushed and one popped in the cycle a lookup is granted
+   * - ``kac_flow_match``
+     - ``match_refresh_post``
+     - A lookup posts a refresh
+   * - ``kac_flow_match``
+     - ``match_parity_error``
+     - A result is formed with the parity flag
+   * - ``kac_flow_match``
+     - ``match_hit_way1``
+     - A lookup hits in way 1
+   * - ``kac_flow_match``
+     - ``match_update_read``
+     - The data cycle carries a read of the update engine
+   * - ``kac_flow_upd``
+     - ``upd_refresh_in_search``
+     - A refresh is popped during a cuckoo search
+   * - ``kac_flow_upd``
+     - ``upd_refresh_in_chain``
+     - A refresh is popped during the moves of a chain
+   * - ``kac_flow_upd``
+     - ``upd_full_at_bound``
+     - A search ends full with as many victims as the kick bound
+   * - ``kac_flow_upd``
+     - ``upd_full_no_victim``
+     - A search ends full below the kick bound, at a bucket with no victim left
+   * - ``kac_flow_upd``
+     - ``upd_chain_at_bound``
+     - A path completes with as many victims as the kick bound
+   * - ``kac_flow_upd``
+     - ``upd_insert_over_bad``
+     - An ``INSERT`` places its flow in its first read-modify-write while that write scrubs a bad slot
+   * - ``kac_flow_upd``
+     - ``upd_move_bad_victim``
+     - A move copies a victim whose slot has turned bad since the search
+   * - ``kac_flow_upd``
+     - ``upd_step_evicts``
+     - An aging step evicts at least one flow
+   * - ``kac_flow_upd``
+     - ``upd_step_waits``
+     - An aging step is requested while a command runs
+   * - ``kac_flow_age``
+     - ``refresh_full``
+     - The refresh queue holds eight refreshes
+   * - ``kac_flow_age``
+     - ``refresh_push_pop``
+     - A refresh is posted in the cycle the engine pops one
+   * - ``kac_flow_age``
+     - ``step_hit_posted``
+     - A refresh for the step's bucket index is posted in the cycle the step's decisions are made
+   * - ``kac_flow_age``
+     - ``step_hit_queued``
+     - A step counts a slot as hit from a refresh already in the queue
+   * - ``kac_flow_age``
+     - ``step_evicts_eight``
+     - One step evicts all eight slots of its pair
+   * - ``kac_flow_age``
+     - ``step_waits_for_room``
+     - A step is due while the eviction queue has fewer than eight free entries
+   * - ``kac_flow_age``
+     - ``step_index_wrap``
+     - A step is taken at the last bucket index, so the scan wraps
+   * - ``kac_flow_age``
+     - ``evict_full``
+     - The eviction queue holds 16 reports
+   * - ``kac_flow_age``
+     - ``evict_push_pop``
+     - A step pushes reports in the cycle a read of ``EVICT`` pops one
+   * - ``kac_flow_reg``
+     - ``cmd_unknown_code``
+     - A ``COMMAND`` write with a code that is not listed
+   * - ``kac_flow_reg``
+     - ``cmd_position_range``
+     - A ``READ`` or ``INVALIDATE`` with a bucket of B or more
+   * - ``kac_flow_reg``
+     - ``cmd_held_in_init``
+     - A command waits for the init sweep to end
+   * - ``kac_flow_reg``
+     - ``cmd_read_while_busy``
+     - A register read is accepted while a command runs
+   * - ``kac_flow_reg``
+     - ``cmd_bad_slot``
+     - A command completes with the bad-slot bit
+   * - ``kac_flow_reg``
+     - ``evict_read_empty``
+     - ``EVICT`` is read while the queue is empty
+   * - ``kac_flow_reg``
+     - ``evict_read_pop``
+     - A read of ``EVICT`` pops a report
+   * - ``kac_flow_reg``
+     - ``evict_read_with_push``
+     - A read of ``EVICT`` pops a report in the cycle a step pushes
+   * - ``kac_flow_reg``
+     - ``counter_wrap``
+     - ``LOOKUPS`` wraps from all ones as a result leaves. It takes 2^32 results, which no test reaches
+   * - ``kac_flow_reg``
+     - ``host_read_write_together``
+     - A read and a write are accepted in the same cycle
+
+Mutants
+-------
+
+The mutant table holds 30 rows on the flow units, M63 to M92, with half of them in control logic. Each row names the test that must catch it.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 22 18 60
+
+   * - Unit
+     - Rows
+     - Test
+   * - ``kac_flow_upd``
+     - M80 to M92
+     - ``tb_kac_flow_upd``
+   * - ``kac_flow_reg``
+     - M72 to M79
+     - ``flow_regs``, and ``flow_evict_full`` for M79
+   * - ``kac_flow_age``
+     - M63 to M66
+     - ``flow_hit_before_step`` for M63, ``flow_aging`` for M64 and M65, ``flow_evict_full`` for M66
+   * - ``kac_flow_front``, ``kac_flow_match``, ``kac_flow_mem``
+     - M67 to M71
+     - ``flow_random``
+
+Their ``ci`` column is still ``no``, so ``make mutants`` does not run them yet. You can run them with ``dv/mutants/run.sh --all``, or name rows after the script (``dv/mutants/run.sh M63 M64``).
+
+Running a test
+--------------
+
+To run one test by hand from the repository root after ``make flow-cases``, use for example::
+
+   build/flow/obj/Vkac_flow_tb +verilator+rand+reset+2 +verilator+seed+1 +test=flow_random \
+     +case=build/flow_cases/random +key_stall=20 +sink_ready=60 +max_cycles=3000000
+
+The 16-bucket binary is ``build/flow16/obj/Vkac_flow_tb``. Other plusargs are ``+axi_fast``, ``+sink_always`` and, for ``flow_random``, ``+commands=<n>``. The watchdog defaults to 20,000,000 cycles, and the test lists set it per test. A test prints its progress with the cycle in brackets and ends with ``PASS <test>`` or ``FAIL <test>: <reason>``. ``make run-tb_kac_flow_upd`` runs the update engine testbench.
+
+Readings of the specification
+-----------------------------
+
+Where the interface specification leaves room, or where the testbench does not yet check as closely as it could, the testbench takes the following readings.
+
+* A due aging step is taken within 16 cycles unless a command holds it, so the model bounds a sweep by B x (``AGE_PERIOD`` + 16) cycles and adds the cycles in which commands ran. The specification itself gives no bound on the wait behind refreshes.
+* A key accepted while a ``TABLE`` write is open may be masked with either key type and may miss with either default action.
+* The specification counts a bad slot cleared by ``INVALIDATE`` as a scrub, but the testbench accepts ``SCRUBS`` with or without it. The specification does not count the old slot of a victim that turned bad after the search, which the next move overwrites, but ``flow_f3_chain`` accepts ``SCRUBS`` with or without that slot.
+* Once aging has been on since the last reset, injected faults stay in doubt, because a refresh or a step can rewrite any word. The parity flag and the bad-slot bit are then accepted either way.
+
+Not verified yet
+----------------
+
+* There is no SymbiYosys proof of a flow unit in ``make formal`` yet.
+* There are no coverage figures for the flow units in ``make coverage`` yet. It runs none of the top-level flow tests, and its report has no flow table section. Only ``kac_flow_upd`` is compiled into it, inside ``tb_kac_flow_upd``, and its lines and covers are counted with the classifier's unit testbenches.
+* The 30 mutant rows of the flow units do not run in ``make mutants`` yet, because their ``ci`` column is ``no``.
+* There is no gate-level run of the flow table yet. The gate-level targets build the classifier and the LPM engine only.
+* There is no full-size layout of the flow table yet. ``make pnr`` does not lay out ``kac_flow_top``, although finding F4 of the design review (section Flow table) asks for it whole at full size. ``make synth`` includes it at full size.
+* Write address and data are always offered in the same cycle. Only a key and a ``STATUS`` read are offered in the first cycle after reset with a check of when they are taken. No test checks the cycle in which a write offered then is accepted.
