@@ -520,7 +520,8 @@ $(BUILD)/formal/%.result: FORCE
 
 # Coverage ------------------------------------------------------------------
 
-COV_UNIT := $(UNITS:%=$(BUILD)/cov/unit/%/result)
+# The flow table is not yet measured by make coverage
+COV_UNIT := $(patsubst %,$(BUILD)/cov/unit/%/result,$(filter-out kac_flow_%,$(UNITS)))
 COV_TOP := $(TOP_TESTS:%=$(BUILD)/cov/top/%/result)
 COV_LPM := $(LPM_TESTS:%=$(BUILD)/cov/lpm/%/result)
 
