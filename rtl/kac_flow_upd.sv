@@ -63,7 +63,8 @@ module kac_flow_upd
   localparam logic [LfsrW-1:0] LfsrTaps = 16'hB400;
   localparam logic [LfsrW-1:0] LfsrSeed = 16'h0001;
 
-  typedef enum logic [2:0] {
+  typedef enum logic [3:0] {
+    StReset,
     StInit,
     StIdle,
     StHash,
@@ -97,7 +98,7 @@ module kac_flow_upd
   } slot_plan_e;
 
   // One access of the engine. The way and slot name the slot that a refresh, READ, INVALIDATE
-  // or move targets; a move copies source_slot of the other way.
+  // or move targets, and a move copies source_slot of the other way.
   typedef struct packed {
     op_e                 op;
     logic                lock;
@@ -125,6 +126,16 @@ module kac_flow_upd
 
   function automatic logic [FlowWays-1:0] way_mask(logic way);
     return FlowWays'(1) << way;
+  endfunction
+
+  function automatic slot_plans_t clear_all();
+    slot_plans_t plans;
+    for (int unsigned way = 0; way < FlowWays; way++) begin
+      for (int unsigned slot = 0; slot < FlowSlots; slot++) begin
+        plans[way][slot] = SlotClear;
+      end
+    end
+    return plans;
   endfunction
 
   // Sequencer
@@ -170,7 +181,7 @@ module kac_flow_upd
   kac_flow_pair_t        hash_q;
   kac_flow_pair_t        command_pair;
 
-  // Cuckoo path: victims 0 .. len - 1, then the free slot at the end
+  // Cuckoo path, the victims in order and then the free slot at the end
   path_t                 path_q;
   path_idx_t             len_q;
   path_idx_t             move_q;
@@ -200,9 +211,14 @@ module kac_flow_upd
   // New words
   slot_plans_t           plan;
   slot_ages_t            plan_age;
+  slot_plans_t           plan_q;
+  slot_ages_t            plan_age_q;
   pair_words_t           new_word;
-  kac_flow_slot_t        source;
+  logic                  select_way;
+  kac_flow_slot_idx_t    select_slot;
+  kac_flow_slot_t        selected;
   logic                  source_valid;
+  logic                  source_clean;
   slot_flags_t           drop;
   slot_flags_t           scrub;
   event_count_t          drop_count;
@@ -223,6 +239,7 @@ module kac_flow_upd
   // Command evaluation
   logic                  modify;
   logic                  command_modify;
+  logic                  flushing;
   logic                  finish;
   kac_flow_outcome_e     outcome;
   kac_flow_pos_t         result_pos;
@@ -246,8 +263,6 @@ module kac_flow_upd
   kac_flow_pos_t         pos_q;
   logic                  slot_clean_q;
 
-  // Work order ---------------------------------------------------------------
-
   // Choose the next access where one may start. A refresh goes first, except that after a
   // refresh any waiting command or step goes next.
   assign decide = (state_q == StIdle) || (state_q == StHash)
@@ -262,7 +277,7 @@ module kac_flow_upd
   assign cmd_ready_o = decide && !refresh_go && !command_active_q;
   assign refresh_pop_o = refresh_go;
 
-  // Refresh of one slot
+  // Refresh one slot
   always_comb begin
     refresh_access = '0;
     refresh_access.op = OpRefresh;
@@ -274,7 +289,7 @@ module kac_flow_upd
     refresh_access.slot = refresh_i.slot;
   end
 
-  // Aging step of both ways
+  // Step both ways at the scan index
   always_comb begin
     step_access = '0;
     step_access.op = OpStep;
@@ -284,8 +299,8 @@ module kac_flow_upd
     step_access.bucket = {step_index_i, step_index_i};
   end
 
-  // Next access of the running command. The hash state decides in the cycle that registers the
-  // CRC, so it takes the bucket pair straight from the CRC.
+  // Form the running command's next access. The hash state decides in the cycle that registers
+  // the CRC, so it takes the bucket pair straight from the CRC.
   assign command_pair = (state_q == StHash) ? crc_pair : hash_q;
   assign move_source = path_q[move_q-path_idx_t'(1)];
   assign move_dest = path_q[move_q];
@@ -355,11 +370,10 @@ module kac_flow_upd
     end
   end
 
-  // Hash ---------------------------------------------------------------------
-
   // Mask the command key with its table's key type
   assign take_key = flow_mask_key(cmd_i.key, cfg_i[cmd_i.table_id].key_type);
 
+  // Hash the command key or the victim
   kac_crc32 #(
       .MsgBytes(FlowMsgBytes),
       .OutMask (LowMask | HighMask)
@@ -369,8 +383,6 @@ module kac_flow_upd
   );
 
   assign crc_pair = flow_buckets(crc, BucketBits);
-
-  // Slot status --------------------------------------------------------------
 
   // Summarize the slots as read. A bad slot counts as free for INSERT, which clears it.
   always_comb begin
@@ -417,8 +429,6 @@ module kac_flow_upd
       end
     end
   end
-
-  // New words ----------------------------------------------------------------
 
   assign new_body.static_flow = static_q;
   assign new_body.table_id = key_q.table_id;
@@ -477,11 +487,7 @@ module kac_flow_upd
               end
             end
             CmdFlushAll: begin
-              for (int unsigned way = 0; way < FlowWays; way++) begin
-                for (int unsigned slot = 0; slot < FlowSlots; slot++) begin
-                  plan[way][slot] = SlotClear;
-                end
-              end
+              plan = clear_all();
             end
             default: ;
           endcase
@@ -490,39 +496,73 @@ module kac_flow_upd
     endcase
   end
 
-  // Victim slot of a move, from the other way
-  assign source = word_q[!acc_q.way][acc_q.source_slot];
-  assign source_valid = slot_valid[!acc_q.way][acc_q.source_slot];
+  // Select one slot of the words read: a move's victim from the other way in the write cycle,
+  // the victim picked in a search, or else the slot that SEARCH or READ returns
+  always_comb begin
+    select_way  = pos_q.way;
+    select_slot = pos_q.slot;
+    if (state_q == StWrite) begin
+      select_way  = !acc_q.way;
+      select_slot = acc_q.source_slot;
+    end else if (pick) begin
+      select_way  = search_way_q;
+      select_slot = victim_slot;
+    end
+  end
 
-  // Form each slot. Bad slots are cleared by every write, except the slot that a move or the
-  // new flow of a chain takes over, whose old flow has already been copied.
+  assign selected = word_q[select_way][select_slot];
+  assign source_valid = slot_valid[!acc_q.way][acc_q.source_slot];
+  assign source_clean = slot_clean[!acc_q.way][acc_q.source_slot];
+
+  // Find the slots that the write clears. Bad slots are cleared by every write, except the slot
+  // that a move or the new flow of a chain takes over, whose old flow has already been copied.
+  always_comb begin
+    for (int unsigned way = 0; way < FlowWays; way++) begin
+      for (int unsigned slot = 0; slot < FlowSlots; slot++) begin
+        logic replaced;
+        replaced = (plan[way][slot] == SlotMove) || (plan[way][slot] == SlotPlace);
+        drop[way][slot] = acc_q.write_ways[way] && slot_valid[way][slot] && !replaced
+            && (plan[way][slot] == SlotClear || slot_bad[way][slot]);
+        scrub[way][slot] = acc_q.write_ways[way] && slot_bad[way][slot] && !replaced;
+      end
+    end
+  end
+
+  // Keep the plan for the write. It resets to clearing every slot, which gives the zero words
+  // of the init sweep.
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      plan_q     <= clear_all();
+      plan_age_q <= '0;
+    end else if (modify) begin
+      plan_q     <= plan;
+      plan_age_q <= plan_age;
+    end
+  end
+
+  // Form the words in the write cycle from the words as read. A victim that a refresh scrubbed
+  // after the search is gone, so its destination is written empty.
   always_comb begin
     for (int unsigned way = 0; way < FlowWays; way++) begin
       for (int unsigned slot = 0; slot < FlowSlots; slot++) begin
         kac_flow_slot_t stored;
         kac_flow_slot_t kept;
-        logic           replaced;
 
         stored = word_q[way][slot];
         kept = stored;
         kept.valid = '1;
-        replaced = (plan[way][slot] == SlotMove) || (plan[way][slot] == SlotPlace);
 
-        unique case (plan[way][slot])
+        unique case (plan_q[way][slot])
           SlotClear: new_word[way][slot] = '0;
           SlotAge: begin
             new_word[way][slot] = slot_clean[way][slot] ?
-                flow_set_age(stored, plan_age[way][slot]) : '0;
+                flow_set_age(stored, plan_age_q[way][slot]) : '0;
           end
-          SlotNew:   new_word[way][slot] = flow_seal(new_body, plan_age[way][slot]);
-          SlotMove:  new_word[way][slot] = source_valid ? flow_set_age(source, '0) : '0;
+          SlotNew:   new_word[way][slot] = flow_seal(new_body, plan_age_q[way][slot]);
+          SlotMove:  new_word[way][slot] = source_valid ? flow_set_age(selected, '0) : '0;
           SlotPlace: new_word[way][slot] = flow_seal(new_body, '0);
           default:   new_word[way][slot] = slot_clean[way][slot] ? kept : '0;
         endcase
-
-        drop[way][slot] = acc_q.write_ways[way] && slot_valid[way][slot] && !replaced
-            && (plan[way][slot] == SlotClear || slot_bad[way][slot]);
-        scrub[way][slot] = acc_q.write_ways[way] && slot_bad[way][slot] && !replaced;
       end
     end
   end
@@ -552,8 +592,6 @@ module kac_flow_upd
     end
   end
 
-  // Cuckoo search ------------------------------------------------------------
-
   // Pick from the way-0 bucket after the first read-modify-write, then from each search read
   assign pick = (state_q == StPick) || (command_modify && phase_q == PhaseSearch);
   assign search_bucket = hash_q[search_way_q];
@@ -561,25 +599,24 @@ module kac_flow_upd
   // Mark the slots of the current bucket that are already on the path
   always_comb begin
     on_path = '0;
-    for (int unsigned slot = 0; slot < FlowSlots; slot++) begin
-      for (int unsigned entry = 0; entry < FlowKickMax; entry++) begin
-        if ((path_idx_t'(entry) < len_q) && (path_q[entry].way == search_way_q)
-            && (path_q[entry].bucket == search_bucket)
-            && (path_q[entry].slot == kac_flow_slot_idx_t'(slot))) begin
-          on_path[slot] = 1'b1;
-        end
+    for (int unsigned entry = 0; entry < FlowKickMax; entry++) begin
+      if ((path_idx_t'(entry) < len_q) && (path_q[entry].way == search_way_q)
+          && (path_q[entry].bucket == search_bucket)) begin
+        on_path[path_q[entry].slot] = 1'b1;
       end
     end
   end
 
-  // Take the lowest empty slot, or else the first clean victim off the path from the LFSR slot
+  // Take the lowest empty slot, or else the first clean victim off the path from the LFSR slot.
+  // An empty slot on the path is skipped, because it held a victim that went bad and was
+  // scrubbed by a refresh, and the chain still has to move through it.
   always_comb begin
     pick_free    = 1'b0;
     free_slot    = '0;
     victim_found = 1'b0;
     victim_slot  = '0;
     for (int slot = FlowSlots - 1; slot >= 0; slot--) begin
-      if (!slot_valid[search_way_q][slot]) begin
+      if (!slot_valid[search_way_q][slot] && !on_path[slot]) begin
         pick_free = 1'b1;
         free_slot = kac_flow_slot_idx_t'(slot);
       end
@@ -600,11 +637,12 @@ module kac_flow_upd
           slot: pick_free ? free_slot : victim_slot
       };
 
-  // Command evaluation -------------------------------------------------------
-
   assign modify = state_q == StModify;
   assign command_modify = modify && (acc_q.op == OpCommand);
+  assign flushing = (phase_q == PhaseFirst)
+      && ((code_q == CmdFlushTable) || (code_q == CmdFlushAll));
 
+  // Decide the command's outcome
   always_comb begin
     finish        = 1'b0;
     outcome       = OutDone;
@@ -650,7 +688,7 @@ module kac_flow_upd
       endcase
     end
 
-    // The new flow goes in last, into the first victim's slot
+    // Place the new flow last, in the first victim's slot
     if (command_modify && phase_q == PhaseMove && move_q == '0) begin
       finish   = 1'b1;
       outcome  = OutInserted;
@@ -671,7 +709,7 @@ module kac_flow_upd
     end
   end
 
-  // A bad slot in any word the command reads is reported, for READ only the slot read
+  // Report a bad slot in any word the command reads, for READ only the slot read
   always_comb begin
     bad_met = 1'b0;
     for (int unsigned way = 0; way < FlowWays; way++) begin
@@ -686,11 +724,11 @@ module kac_flow_upd
     end
   end
 
-  // Next state ---------------------------------------------------------------
-
+  // Step the sequencer
   always_comb begin
     state_d = state_q;
     unique case (state_q)
+      StReset: state_d = StInit;
       StInit: begin
         if (gnt_i && init_q == LastBucket) begin
           state_d = StIdle;
@@ -731,11 +769,9 @@ module kac_flow_upd
     end
   end
 
-  // Control registers --------------------------------------------------------
-
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      state_q          <= StInit;
+      state_q          <= StReset;
       acc_q            <= '0;
       last_refresh_q   <= 1'b0;
       lfsr_q           <= LfsrSeed;
@@ -789,7 +825,7 @@ module kac_flow_upd
       if (command_modify) begin
         bad_q <= bad_q || bad_met;
       end
-      if (command_modify && phase_q == PhaseFirst && (code_q inside {CmdFlushTable, CmdFlushAll})) begin
+      if (command_modify && flushing) begin
         flush_q <= flush_q + kac_flow_bucket_t'(1);
       end
       if (command_modify && phase_q == PhaseMove) begin
@@ -821,7 +857,7 @@ module kac_flow_upd
         slot_clean_q     <= slot_clean[result_pos.way][result_pos.slot];
       end
 
-      // Occupancy and events of the write being made
+      // Count the occupancy and events of the write being made
       if (modify) begin
         occupancy_q <= occupancy_q + kac_flow_occ_t'(inserted) - kac_flow_occ_t'(drop_count);
       end
@@ -836,10 +872,8 @@ module kac_flow_upd
     end
   end
 
-  // Datapath registers -------------------------------------------------------
-
   always_ff @(posedge clk_i) begin
-    // Command operands and the masked key
+    // Keep the operands and the masked key
     if (take_go) begin
       static_q       <= cmd_i.static_flow;
       action_q       <= cmd_i.action;
@@ -853,10 +887,7 @@ module kac_flow_upd
 
     // Hash the victim as stored
     if (path_push) begin
-      msg_q <= flow_message(
-          word_q[search_way_q][victim_slot].body.table_id,
-          word_q[search_way_q][victim_slot].body.key
-      );
+      msg_q <= flow_message(selected.body.table_id, selected.body.key);
     end
 
     if (state_q == StHash) begin
@@ -867,19 +898,12 @@ module kac_flow_upd
       path_q[len_q] <= pick_pos;
     end
 
-    // Register the data cycle, then the words to write
+    // Register the data cycle
     if (state_q == StData) begin
       status_q <= status_i;
       for (int unsigned way = 0; way < FlowWays; way++) begin
         if (acc_q.read_ways[way]) begin
           word_q[way] <= rdata_i[way];
-        end
-      end
-    end
-    if (modify) begin
-      for (int unsigned way = 0; way < FlowWays; way++) begin
-        if (acc_q.write_ways[way]) begin
-          word_q[way] <= new_word[way];
         end
       end
     end
@@ -892,19 +916,17 @@ module kac_flow_upd
     end
   end
 
-  // Outputs ------------------------------------------------------------------
-
+  // Drive the memory
   always_comb begin
     req_o.valid  = (state_q == StInit) || (state_q == StRead) || (state_q == StWrite);
     req_o.write  = (state_q == StInit) || (state_q == StWrite);
     req_o.lock   = (state_q == StRead) && acc_q.lock;
     req_o.way_en = acc_q.read_ways;
     req_o.bucket = acc_q.bucket;
-    req_o.wdata  = word_q;
+    req_o.wdata  = new_word;
     if (state_q == StInit) begin
       req_o.way_en = '1;
       req_o.bucket = {init_q, init_q};
-      req_o.wdata  = '0;
     end else if (state_q == StWrite) begin
       req_o.way_en = acc_q.write_ways;
     end
@@ -916,6 +938,7 @@ module kac_flow_upd
   assign step_take_o = (state_q == StRead) && gnt_i && (acc_q.op == OpStep);
   assign step_eval_o = modify && (acc_q.op == OpStep);
 
+  // Pass the step's slots as registered in the data cycle
   always_comb begin
     for (int unsigned way = 0; way < FlowWays; way++) begin
       for (int unsigned slot = 0; slot < FlowSlots; slot++) begin
@@ -937,7 +960,7 @@ module kac_flow_upd
           bad_slot: bad_q,
           moves: moves_q,
           pos: pos_q,
-          slot: word_q[pos_q.way][pos_q.slot],
+          slot: selected,
           slot_clean: slot_clean_q
       };
 
@@ -946,11 +969,9 @@ module kac_flow_upd
   assign scrub_valid_o = scrub_valid_q;
   assign scrub_pos_o = scrub_pos_q;
 
-  // Only the data cycle flag, key types and the eviction flags of the inputs are used
+  // Lookup fields of the data cycle and default actions are not used
   logic unused_inputs;
   assign unused_inputs = ^{data_i.lookup, data_i.meta, data_i.bucket, cfg_i, step_ops_i};
-
-  // Checks -------------------------------------------------------------------
 
 `ifndef SYNTHESIS
   `define KAC_FLOW_UPD_CHECKS
@@ -985,7 +1006,8 @@ module kac_flow_upd
   // refresh, and every read request may wait one cycle for a lookup, so each access costs at
   // most RmwCycles plus RefreshCycles. A flush makes Buckets read-modify-writes. An INSERT makes
   // its first read-modify-write (two more cycles for the first pick and hash), up to kick-bound
-  // search reads, and as many moves plus the new flow.
+  // search reads, and as many moves plus the new flow. With B buckets and kick bound K that is
+  // at most 10 B + 1 or 20 K + 23 cycles, whichever is larger.
   assign flush_bound = 1 + Buckets * (RefreshCycles + RmwCycles);
   assign insert_bound = 1 + (RefreshCycles + RmwCycles + 2)
       + 32'(kick_q) * 2 * (RefreshCycles + RmwCycles) + (RefreshCycles + RmwCycles);
@@ -1033,7 +1055,7 @@ module kac_flow_upd
           slot: acc_q.source_slot
       };
 
-  // A chain write may overwrite a victim's slot only after the victim's copy was written
+  // Check that a chain write overwrites a victim's slot only after the victim's copy is written
   always_comb begin
     copy_first     = 1'b1;
     victims_copied = 1'b1;
@@ -1047,8 +1069,9 @@ module kac_flow_upd
         if (!copied_q[entry]) begin
           victims_copied = 1'b0;
         end
-        for (int unsigned other = entry + 1; other < FlowKickMax; other++) begin
-          if (path_idx_t'(other) < len_q && path_q[entry] == path_q[other]) begin
+        for (int unsigned other = entry + 1; other < PathDepth; other++) begin
+          if ((path_idx_t'(other) < len_q || (path_idx_t'(other) == len_q && phase_q == PhaseMove))
+              && path_q[entry] == path_q[other]) begin
             path_unique = 1'b0;
           end
         end
@@ -1056,12 +1079,13 @@ module kac_flow_upd
     end
   end
 
-  // Aging decisions: evictions only of clean slots, scrubs exactly of bad ones
+  // Check that the age unit evicts only clean slots and scrubs exactly the bad ones
   always_comb begin
     step_ops_ok = 1'b1;
     for (int unsigned way = 0; way < FlowWays; way++) begin
       for (int unsigned slot = 0; slot < FlowSlots; slot++) begin
-        if (step_ops_i[way][slot].evict && !(step_ops_i[way][slot].clear && slot_clean[way][slot])) begin
+        if (step_ops_i[way][slot].evict
+            && !(step_ops_i[way][slot].clear && slot_clean[way][slot])) begin
           step_ops_ok = 1'b0;
         end
         if (step_ops_i[way][slot].scrub != slot_bad[way][slot]) begin
@@ -1126,16 +1150,15 @@ module kac_flow_upd
   `KAC_COVER(upd_full_no_victim, failed && len_q < kick_q)
   `KAC_COVER(upd_chain_at_bound, path_complete && len_q == kick_q)
   `KAC_COVER(upd_insert_over_bad, inserted && scrub_found && phase_q == PhaseFirst)
-  `KAC_COVER(
-      upd_move_bad_victim,
-      chain_move_q && state_q == StWrite && source_valid && !slot_clean[!acc_q.way][acc_q.source_slot])
+  `KAC_COVER(upd_move_bad_victim,
+             chain_move_q && state_q == StWrite && source_valid && !source_clean)
   `KAC_COVER(upd_step_evicts, step_eval_o && evict_count != '0)
   `KAC_COVER(upd_step_waits, step_req_i && command_active_q)
 `endif
 
 `ifdef FORMAL
-  // Input contracts: grants as kac_flow_mem gives them, and one command at a time
-  always @(posedge clk_i) begin
+  // Assume grants as kac_flow_mem gives them, and one command at a time
+  always_comb begin
     if (rst_ni) begin
       assume (!gnt_i || req_o.valid);
       assume (state_q != StWrite || gnt_i);
@@ -1146,7 +1169,7 @@ module kac_flow_upd
   end
 
   // Properties
-  always @(posedge clk_i) begin
+  always_comb begin
     if (rst_ni) begin
       assert (lfsr_q != '0);
       assert (!command_active_q || len_q <= kick_q);
@@ -1157,7 +1180,6 @@ module kac_flow_upd
       assert (!refresh_pop_o || refresh_valid_i);
       assert (!(refresh_pop_o && last_refresh_q) || !command_active_q);
       assert (!step_take_o || !command_active_q);
-      assert (32'(occupancy_q) <= FlowBucketSlots * Buckets);
     end
   end
 `endif

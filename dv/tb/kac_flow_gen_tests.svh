@@ -421,7 +421,7 @@
     );
   endfunction
 
-  // Outcome, moves and position against the script line
+  // Check outcome, moves and position against the script line
   function automatic void gen_check(gen_op_t op, cmd_result_t r);
     bit ok;
     ok = op.outcome == GenAny ? (r.outcome == OutInserted || r.outcome == OutFull) :
@@ -774,7 +774,7 @@
     $display("[%0d] %0d hash vectors agree on both buckets", cycle, gen_hashes.size());
   endtask
 
-  // Run the whole script, reading the table back at each chain
+  // Run the whole script and read the table back at each chain
   task automatic gen_test_script();
     int chains;
     chains = 0;
@@ -826,7 +826,7 @@
     wait_results();
     repeat (20) @(posedge clk);
 
-    // One key at a time on an idle engine
+    // Send one key at a time to an idle engine
     for (int idx = 0; idx < 400; idx++) begin
       send_key(gen_keys[idx].table_id, gen_keys[idx].key);
       wait_results();
