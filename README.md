@@ -1,6 +1,6 @@
 # Kerry-ACL
 
-Kerry-ACL holds two blocks for one 25 Gb/s port, written in SystemVerilog: the packet classifier `kac_top`, first released as 1.0, and its companion, the IPv6 longest-prefix-match engine `kac_lpm_top` (see [LPM engine](#lpm-engine)). This is release 1.1, the first to contain the LPM engine. The classifier is unchanged from 1.0 apart from its `VERSION` register and the AXI4-Lite slave that it now shares with the LPM engine.
+Kerry-ACL holds three blocks for one 25 Gb/s port, written in SystemVerilog: the packet classifier `kac_top`, first released as 1.0, its companion, the IPv6 longest-prefix-match engine `kac_lpm_top` (see [LPM engine](#lpm-engine)), released with it as 1.1, and the exact-match flow table `kac_flow_top` (see [Flow table](#flow-table)), which is complete at its top level but not yet released. The released blocks are those of release 1.1. The classifier is unchanged from 1.0 apart from its `VERSION` register and the AXI4-Lite slave that it shares with the other two blocks.
 
 The classifier is an algorithmic five-tuple packet classifier. It holds up to 4,096 IPv4 rules or 2,048 IPv6 rules, in any mix across eight run-time tables, and returns for each key the highest-priority matching rule with its 16-bit action. It uses no TCAM. An all-length Bloom filter holds every distinct source prefix, and each positive filter probe leads through a root table to a rule-priority trie built on destination prefixes, whose every node holds a complete rule.
 
@@ -33,17 +33,17 @@ The ports, registers, table layouts, search order and update rules are specified
 
 | Folder | Contents |
 |---|---|
-| `rtl/` | RTL. Classifier: file list `rtl/kac.f`, package `kac_pkg`, top level `kac_top`. LPM engine: `rtl/kac_lpm.f`, `kac_lpm_pkg`, `kac_lpm_top`. Shared: the RAM, register-file and clock-gate wrappers, the AXI4-Lite slave `kac_axil_slave` and the assertion macros |
-| `dv/tb/` | Top-level testbenches of both blocks (`kac_tb`, `kac_lpm_tb`), their reference models, tests and the cover points seen at the ports, and the shared AXI4-Lite master `kac_axil_master` |
-| `dv/unit/` | Unit testbenches of kac_hash, kac_bloom, kac_rob, kac_walk with kac_match, and kac_lpm_node |
-| `dv/scripts/` | Classifier: table builder, rule-set generator, search model, CRC vectors. LPM engine: table builder, prefix generator and case writer (`kac_lpm_*.py`) |
+| `rtl/` | RTL. Classifier: file list `rtl/kac.f`, package `kac_pkg`, top level `kac_top`. LPM engine: `rtl/kac_lpm.f`, `kac_lpm_pkg`, `kac_lpm_top`. Flow table: `rtl/kac_flow.f`, `kac_flow_pkg`, `kac_flow_top`. Shared: the RAM, register-file and clock-gate wrappers, the AXI4-Lite slave `kac_axil_slave` and the assertion macros |
+| `dv/tb/` | Top-level testbenches of the three blocks (`kac_tb`, `kac_lpm_tb`, `kac_flow_tb`), their reference models, tests and the cover points seen at the ports, and the shared AXI4-Lite master `kac_axil_master`, key source and result sink |
+| `dv/unit/` | Unit testbenches of kac_hash, kac_bloom, kac_rob, kac_walk with kac_match, kac_lpm_node and kac_flow_upd |
+| `dv/scripts/` | Classifier: table builder, rule-set generator, search model, CRC vectors. LPM engine: table builder, prefix generator and case writer (`kac_lpm_*.py`). Flow table: flow set and case generator (`kac_flow_*.py`) |
 | `dv/tests/cases/` | Test inputs written by the project: the reference document's example rule set and the CRC vectors with their generator's name |
 | `dv/formal/` | SymbiYosys proofs of kac_rob, kac_walk, kac_lpm_ctx and kac_lpm_walk |
 | `dv/mutants/` | Mutant table, its scripts and the eqy proofs of equivalent mutants |
 | `dv/coverage/` | Coverage exclusions and the report that checks the test plan's cover points |
 | `dv/gate/` | Reset check of the synthesized netlist from unknown state, and cell models for the netlist in Verilator |
 | `syn/` | Flow configuration, SDC, lint waivers, macro models, layout report |
-| `sw/` | C register headers `kac_regs.h` and `kac_lpm_regs.h` |
+| `sw/` | C register headers `kac_regs.h`, `kac_lpm_regs.h` and `kac_flow_regs.h` |
 | `doc/` | Specification, microarchitecture and verification plan of each block, and the design review |
 
 ## Build and test
@@ -58,18 +58,18 @@ which runs `make lint`, `make test`, `make elab`, `make coverage`, `make formal`
 
 | Target | What it does |
 |---|---|
-| `make lint` | Verilator `-Wall` and slang on the simulation build and the macro build of each block, and the testbenches. Waivers and their reasons are in `syn/lint_waivers.vlt` |
-| `make test` | Generates the test cases of both blocks, builds and runs every unit testbench and every top-level test of both blocks with assertions on and random initial state, and prints the performance figures. A performance test fails when it misses its target |
+| `make lint` | Verilator `-Wall` and slang on the simulation build and the macro build of each block, and the testbenches. Waivers and their reasons are in `syn/lint_waivers.vlt`, and those of the flow table's build alone in `syn/lint_flow_waivers.vlt` |
+| `make test` | Generates the test cases of the three blocks, builds and runs every unit testbench and every top-level test with assertions on and random initial state, and prints the performance figures. A performance test fails when it misses its target |
 | `make elab` | Yosys reads each block whole, in its simulation and macro builds, and fails on an unintended latch, a combinational loop, or an undriven or multiply driven net |
-| `make coverage` | Line and branch coverage per unit, and every cover point of each block's verification plan, counted per group |
+| `make coverage` | Line and branch coverage per unit, and every cover point of the verification plans of the classifier and the LPM engine, counted per group. The flow table is not yet measured |
 | `make formal` | SymbiYosys proofs of kac_rob, kac_walk, kac_lpm_ctx and kac_lpm_walk, each with a cover task |
 | `make mutants` | Runs the rows of the mutant table `dv/mutants/mutants.tsv` whose `ci` column is yes, and runs the eqy proof that a surviving row names (`dv/mutants/equiv/`) |
-| `make synth` | Full-size synthesis of both blocks on ASAP7 with cell counts per unit and slow-corner timing |
+| `make synth` | Full-size synthesis of the three blocks on ASAP7 with cell counts per unit and slow-corner timing |
 | `make pnr` | Layout of each classifier unit with node memory reduced to 512 words, and of the LPM engine whole with 512 node words, and the sign-off table. Not part of CI |
 | `make gate-test` | `example13` on the netlist of `make synth` with the ASAP7 cell models and the project's macro models. Not part of CI |
 | `make gate-reset` | The same netlist started from unknown state in Icarus, checking that every control output is known after reset. Not part of CI |
 | `make gate-lpm-test`, `make gate-lpm-reset` | The same two checks on the LPM engine's netlist, with `lpm_depths` as the test. `make gate` runs all four. Not part of CI |
-| `make run-<test>` | Runs one test, for example `make run-example13` or `make run-lpm_depths` |
+| `make run-<test>` | Runs one test, for example `make run-example13`, `make run-lpm_depths` or `make run-flow_basic` |
 
 `make test` ends with a line `N passed, M failed`. Tests listed in `dv/known_issues.txt` still run and count, but do not fail the target.
 
@@ -172,6 +172,49 @@ Each figure was measured by the make target named beside it on the full-size eng
 
 Cells per unit from `make synth`: kac_lpm_ctx 5,771, kac_lpm_node 4,692, kac_lpm_reg 4,648 (with kac_axil_slave) and kac_lpm_walk 1,186, with the node memory in 27 fakeram7_2048x39 macros. The worst synthesized path runs from the head index of the context ring through the arbiter to the address pins of the 27 node-memory macros, driven by one gate before placement.
 
+## Flow table
+
+The flow table returns, for a five-tuple key and a table ID, the 16-bit action and 16-bit flow ID of the stored flow with that key, or a miss with the table's default action. It holds 8,192 flows in any mix of IPv4 and IPv6 keys across eight run-time tables, in two ways of 1,024 buckets with four slots each. The hardware places each flow by cuckoo hashing, moving resident flows to their other bucket to make room, and ages out flows that no lookup hits. The block is complete at its top level with its tests. It is not yet released: its coverage, proofs, gate-level checks and layout are still to come (see the known issues).
+
+```
+ key bus ---> kac_flow_front ---> kac_flow_mem ---> kac_flow_match ---> result bus
+              mask, CRC-32        2 way RAMs        parity, 8 compares,
+              bucket pair         arbiter, lock     hit select, result queue
+                                      ^                  | refresh posts
+                                      |                  v
+ AXI4-Lite -> kac_flow_reg ----> kac_flow_upd <---> kac_flow_age
+              (kac_axil_slave)    init sweep,        step timer, refresh queue,
+              settings, commands  commands, moves    age decisions, eviction queue
+```
+
+Features:
+
+- Key bus in the classifier's key format (table ID, 8-bit tag, 296-bit key) and result bus (tag, hit, action, flow ID, parity-error flag) with valid/ready handshakes. Results leave in key order. With no updates a lookup is accepted every cycle.
+- Per-table key type and default action. An IPv4 table ignores the upper 96 bits of both addresses.
+- Host commands through the AXI4-Lite port: `INSERT` (update in place, free slot of the emptier bucket, or a cuckoo path of up to `KICK_BOUND` victims moved from the end of the path back), `DELETE`, `SEARCH`, `READ` and `INVALIDATE` by position, and `FLUSH` of one table or all. The write response of `COMMAND` follows the command's completion, and `STATUS` gives its outcome.
+- Every change is a read-modify-write of bucket words during which no lookup reads, so a lookup sees a bucket pair before or after it, and no installed flow is ever missing from its buckets during a move.
+- Aging by a sweep of steps, one bucket index every `AGE_PERIOD` cycles, with refreshes on hits and a 16-entry eviction queue that the host pops.
+- Valid stored three times and read by majority, and parity over twelve slices of every slot. A bad slot is never a hit, is flagged on the result, and is cleared as a scrub by the next write of its bucket. Counters of lookups, hits, parity errors, insertions, failed insertions, deletions, evictions and scrubs, and an occupancy register.
+
+The ports, registers, slot layout, hash, commands and their outcomes, aging and the outcome wherever requests meet are specified in [Kerry-ACL flow table interface specification](doc/flow_interface.rst). The units are described in [Kerry-ACL flow table microarchitecture](doc/flow_microarchitecture.rst) and the tests in [Kerry-ACL flow table verification plan](doc/flow_verification_plan.rst). The findings of the plan's review are rows F1 to F5 of [Design review](doc/design_review.rst). Software sees the table through [sw/kac_flow_regs.h](sw/kac_flow_regs.h).
+
+### Measured results
+
+Each figure was measured by the make target named beside it on the full-size table (1,024 buckets per way) unless it says otherwise. The targets are the flow table's own.
+
+| Figure | Target | Measured | Make target |
+|---|---|---|---|
+| Throughput, 20,000 lookups at 90% occupancy (7,373 flows), half hitting, no back-pressure, no updates | at most 1.05 cycles per lookup | 1.00 | `make test` (`flow_throughput`) |
+| Throughput with the host inserting and deleting back to back at 90% occupancy and aging at its shortest period | at most 8.6 cycles per lookup | 2.80 | `make test` (`flow_throughput_updates`) |
+| Latency on an idle engine, key acceptance to result valid | at most 12 cycles | 5 | `make test` (`flow_latency`) |
+| Occupancy at the first failed insertion into an empty table, default kick bound 16, four generated flow sets | above 90% for each set | **88.51, 87.87, 87.90, 87.50** | `make test` (`flow_capacity_0` to `flow_capacity_3`) |
+| Mean insertion time at 90% occupancy, `COMMAND` write acceptance to its response, lookups at the port rate | at most 64 cycles | 28.79 | `make test` (`flow_insert_time`) |
+| SRAM bits per flow at 8,192 flows (2 x 1,024 words of 1,400 bits) | at most 352 | 350 by array size, 384 in the 48 fakeram7_256x256 macros | array size of `rtl/kac_flow_pkg.sv`, macros of `make synth` |
+| Standard cells outside macros, full size | fewer than 30,000 | **83,774** | `make synth` |
+| Setup slack at the slow corner (WC), 320 MHz, synthesized netlist with ideal clocks | not negative | +1,390 ps worst | `make synth` |
+
+Cells per unit from `make synth`: kac_flow_upd 39,533, kac_flow_mem 21,498 (almost all of them the four-to-one row multiplexers and buffers of the macro tiling, 2,800 bits wide), kac_flow_match 9,253, kac_flow_age 5,936, kac_flow_reg 4,818 (with kac_axil_slave), the front end's CRC-32 1,443, and 1,293 cells of the front end's registers, which synthesis places at the top level. The worst synthesized path runs from the result queue's head index through the room count and the arbiter to the row registers of the macro tiling.
+
 ## Known issues
 
 Each line is a missed target, a check not yet run, or a weakness that is known. The failing tests are listed in `dv/known_issues.txt`.
@@ -193,3 +236,9 @@ Each line is a missed target, a check not yet run, or a weakness that is known. 
 - LPM engine: `lpm_root_then_commit` needs its fast host port and unstalled keys and results to see a key cross another table's root write and a later commit. Its seed then changes nothing, so the test is one fixed sequence.
 - LPM engine: the testbench keeps 32 model versions. A result stalled across more than 31 publishes would stop the test with a testbench error, not a design failure. No test stalls that long.
 - LPM engine: the proofs assume that commits come at most once in three cycles and, for kac_lpm_walk, model the compare stage and the context unit by assumptions. The kac_lpm_ctx proof assumes that a walk ends within 106 cycles, which the kac_lpm_walk proof shows.
+- Flow table: the capacity target is missed. At the default kick bound of 16 the first failed insertion into an empty table comes at 88.51%, 87.87%, 87.90% and 87.50% occupancy on the four generated flow sets, against above 90% (`make test`, `flow_capacity_0` to `flow_capacity_3`). The miss is in the search rule, not in the RTL: a model of the rule in Python gives the same range. A search that reads the other bucket of every candidate before it picks a victim reached about 94% in the same model, and is not yet built.
+- Flow table: the cell target is missed, with 83,774 cells outside macros against fewer than 30,000 (`make synth`). The update engine has 39,533 cells, most of them its two 1,400-bit bucket buffers and the multiplexers that form the words it writes, and the macro tiling of the two ways has 21,498, most of them the four-to-one row multiplexers of 2,800 read bits that the 256-word macros need at 1,024 buckets. The plan's estimate of about 22,000 cells left both out. The RAM outputs hold their data from a locking read to its write, so the update engine could form its writes from them without the buffers, and that has not been tried.
+- Flow table: not yet measured by `make coverage`, no SymbiYosys proof of its units in `make formal` (the units carry the properties as immediate assertions for a proof, and as concurrent assertions that run in every simulation), no gate-level run, and no layout.
+- Flow table: of the 30 mutant rows drawn across its units (M63 to M92), 27 are killed and run in CI. M64 and M70, which change a reset value, and M65, which delays an aging step by one cycle, survive their tests and do not run in CI until they have a test or an equivalence proof.
+- Flow table: with `AGE_LIMIT` 1 a flow is evicted at the first step at its index whatever its hits, because a hit on a slot of age zero posts no refresh. The specification states it. At limits of 2 and more a flow hit within the last limit minus one sweeps is kept.
+- Flow table: `flow_throughput_updates` does not check that the host's updates last through the whole measured span of lookups. `flow_init` checks that a read and a `COMMAND` write are taken within half the init sweep, not in its first cycle, and no flow test offers the write address and data of the host port in different cycles.
