@@ -54,7 +54,7 @@ The tools are Verilator 5.052, slang, Yosys with `read_slang`, SymbiYosys with Y
 make ci
 ```
 
-which runs `make lint`, `make test`, `make elab`, `make coverage`, `make formal` and `make mutants` in turn on both blocks, and took 56 minutes in `.ci/run` limited to four cores while two layouts ran beside it (test 19 minutes, coverage 20, formal 3, mutants 14). `.ci/run` installs the Debian packages that the flow needs, checks the tools and calls `make ci`. Other targets:
+which runs `make lint`, `make test`, `make elab`, `make coverage`, `make formal` and `make mutants` in turn, and took 55 minutes in `.ci/run` on eight cores while other builds ran beside it (test 27 minutes, of which about 24 build the flow table's testbench with C++ optimization, coverage 12, formal 3, mutants 13). It has not been measured on two cores. `make coverage` and `make formal` do not yet cover the flow table. `.ci/run` installs the Debian packages that the flow needs, checks the tools and calls `make ci`. Other targets:
 
 | Target | What it does |
 |---|---|
@@ -91,7 +91,7 @@ Each figure below was measured by the make target named beside it, on the full-s
 | Layout of each unit at 320 MHz, node memory reduced to 512 words: routing, DRC, setup and hold at WC and BC | every net routed, no DRC violation, no negative slack | 8 of 8 units clean: kac_walk, kac_hash, kac_match and kac_rob by `make pnr` on the 1.1 RTL, the other four by its steps run by hand on the 1.0 RTL | `make pnr` |
 | Gate-level run of `example13` on the synthesized netlist, and control outputs known after reset from unknown state | pass | both pass on the full-size netlist | `make gate-test`, `make gate-reset` |
 | SRAM bits per IPv4 rule at 4,096 rules (filter, root table and nodes, words times width) | at most 260 | 259.25 | array sizes of `rtl/kac_pkg.sv` |
-| Tests of both blocks | all pass, and every figure meets its target | 80 passed, 6 failed, the 6 being the classifier's missed targets listed as known issues (5 unit testbenches, 44 classifier and 37 LPM top-level tests) | `make test` |
+| Tests of the three blocks | all pass, and every figure meets its target | 112 passed, 10 failed, the 10 being the classifier's six and the flow table's four missed targets, all listed as known issues (6 unit testbenches, 44 classifier, 37 LPM engine and 35 flow table top-level tests) | `make test` |
 | Line and branch coverage per unit | at least 90% | 96.8% to 100% lines, 99.2% to 100% branches | `make coverage` |
 | Cover points of the test plan | every point hit | 50 of 50 in five groups | `make coverage` |
 | Proofs | proved | kac_rob and kac_walk proved by k-induction at reduced sizes (kac_rob 8 result slots, kac_walk 4 pool entries, 4 node words per bank and 3 contexts), and all 15 cover statements reached | `make formal` |
@@ -210,10 +210,12 @@ Each figure was measured by the make target named beside it on the full-size tab
 | Occupancy at the first failed insertion into an empty table, default kick bound 16, four generated flow sets | above 90% for each set | **88.51, 87.87, 87.90, 87.50** | `make test` (`flow_capacity_0` to `flow_capacity_3`) |
 | Mean insertion time at 90% occupancy, `COMMAND` write acceptance to its response, lookups at the port rate | at most 64 cycles | 28.79 | `make test` (`flow_insert_time`) |
 | SRAM bits per flow at 8,192 flows (2 x 1,024 words of 1,400 bits) | at most 352 | 350 by array size, 384 in the 48 fakeram7_256x256 macros | array size of `rtl/kac_flow_pkg.sv`, macros of `make synth` |
-| Standard cells outside macros, full size | fewer than 30,000 | **83,774** | `make synth` |
+| Standard cells outside macros, full size | fewer than 30,000 | **75,086** | `make synth` |
 | Setup slack at the slow corner (WC), 320 MHz, synthesized netlist with ideal clocks | not negative | +1,390 ps worst | `make synth` |
+| Tests | all pass, and every figure meets its target | 35 top-level tests and `tb_kac_flow_upd`: all pass but the four capacity tests | `make test` |
+| Mutants, 30 rows drawn across the flow table's units (M63 to M92) | every mutant killed or proved equivalent, at most two waived | **27 killed. M64, M65 and M70 survive their tests and are not run in CI** | `make mutants` |
 
-Cells per unit from `make synth`: kac_flow_upd 39,533, kac_flow_mem 21,498 (almost all of them the four-to-one row multiplexers and buffers of the macro tiling, 2,800 bits wide), kac_flow_match 9,253, kac_flow_age 5,936, kac_flow_reg 4,818 (with kac_axil_slave), the front end's CRC-32 1,443, and 1,293 cells of the front end's registers, which synthesis places at the top level. The worst synthesized path runs from the result queue's head index through the room count and the arbiter to the row registers of the macro tiling.
+Cells per unit from `make synth`: kac_flow_upd 31,222, kac_flow_mem 21,498 (almost all of them the four-to-one row multiplexers and buffers of the macro tiling, 2,800 bits wide), kac_flow_match 9,253, kac_flow_age 5,805, kac_flow_reg 4,572 (with kac_axil_slave), the front end's CRC-32 1,443, and 1,293 cells of the front end's registers, which synthesis places at the top level. The worst synthesized path runs from the result queue's head index through the room count and the arbiter to the row registers of the macro tiling.
 
 ## Known issues
 
@@ -237,8 +239,9 @@ Each line is a missed target, a check not yet run, or a weakness that is known. 
 - LPM engine: the testbench keeps 32 model versions. A result stalled across more than 31 publishes would stop the test with a testbench error, not a design failure. No test stalls that long.
 - LPM engine: the proofs assume that commits come at most once in three cycles and, for kac_lpm_walk, model the compare stage and the context unit by assumptions. The kac_lpm_ctx proof assumes that a walk ends within 106 cycles, which the kac_lpm_walk proof shows.
 - Flow table: the capacity target is missed. At the default kick bound of 16 the first failed insertion into an empty table comes at 88.51%, 87.87%, 87.90% and 87.50% occupancy on the four generated flow sets, against above 90% (`make test`, `flow_capacity_0` to `flow_capacity_3`). The miss is in the search rule, not in the RTL: a model of the rule in Python gives the same range. A search that reads the other bucket of every candidate before it picks a victim reached about 94% in the same model, and is not yet built.
-- Flow table: the cell target is missed, with 83,774 cells outside macros against fewer than 30,000 (`make synth`). The update engine has 39,533 cells, most of them its two 1,400-bit bucket buffers and the multiplexers that form the words it writes, and the macro tiling of the two ways has 21,498, most of them the four-to-one row multiplexers of 2,800 read bits that the 256-word macros need at 1,024 buckets. The plan's estimate of about 22,000 cells left both out. The RAM outputs hold their data from a locking read to its write, so the update engine could form its writes from them without the buffers, and that has not been tried.
+- Flow table: the cell target is missed, with 75,086 cells outside macros against fewer than 30,000 (`make synth`). The update engine has 31,222 cells, most of them its two 1,400-bit bucket buffers and the multiplexers that form the words it writes, and the macro tiling of the two ways has 21,498, most of them the four-to-one row multiplexers of 2,800 read bits that the 256-word macros need at 1,024 buckets. The plan's estimate of about 22,000 cells left both out. The RAM outputs hold their data from a locking read to its write, so the update engine could form its writes from them without the buffers, and that has not been tried.
 - Flow table: not yet measured by `make coverage`, no SymbiYosys proof of its units in `make formal` (the units carry the properties as immediate assertions for a proof, and as concurrent assertions that run in every simulation), no gate-level run, and no layout.
 - Flow table: of the 30 mutant rows drawn across its units (M63 to M92), 27 are killed and run in CI. M64 and M70, which change a reset value, and M65, which delays an aging step by one cycle, survive their tests and do not run in CI until they have a test or an equivalence proof.
+- Flow table: when a victim turns bad during a move chain and a refresh writes the bucket of its old slot between two moves, that refresh scrubs the old slot and counts the flow out of `OCCUPANCY`, and the flow's copy, which is also bad, is counted out again when it is scrubbed, so the occupancy ends one low. A fix that leaves the old slot to the next move is not yet in the design or its tests. No test injects a fault with that timing.
 - Flow table: with `AGE_LIMIT` 1 a flow is evicted at the first step at its index whatever its hits, because a hit on a slot of age zero posts no refresh. The specification states it. At limits of 2 and more a flow hit within the last limit minus one sweeps is kept.
 - Flow table: `flow_throughput_updates` does not check that the host's updates last through the whole measured span of lookups. `flow_init` checks that a read and a `COMMAND` write are taken within half the init sweep, not in its first cycle, and no flow test offers the write address and data of the host port in different cycles.
