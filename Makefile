@@ -351,7 +351,7 @@ synth:
 # Largest first, so that the two longest layouts do not start last
 PNR_UNITS := kac_walk kac_lpm_top kac_hash kac_match kac_reg kac_bloom kac_keyq kac_root kac_rob
 PNR_NODE_WORDS := 256
-PNR_LPM_NODE_WORDS := 512
+PNR_LPM_NODE_WORDS := 2048
 PNR_JOBS ?= 2
 NUM_CORES ?= $(shell nproc)
 PNR_CORES = $(shell echo $$(( $(NUM_CORES) / $(PNR_JOBS) > 0 ? $(NUM_CORES) / $(PNR_JOBS) : 1 )))

@@ -70,13 +70,18 @@ export PLACE_DENSITY = 0.45
 export MACRO_PLACE_HALO = 10 10
 export PLACE_PINS_ARGS = -min_distance 4 -min_distance_in_tracks
 endif
-# The LPM engine is laid out whole. Its ten node-memory macros take most of
-# the core, and the 1,044-bit read and write buses need channels around them.
+# The LPM engine is laid out whole at full size. Its forty 256 x 256 node
+# macros (111,720 um2) would fit ten across and four high in 333 x 336 um; the
+# die leaves a channel of about 15 um around each macro for the 1,044-bit read
+# and write buses and the cells, so that the router works on a die close to the
+# macros rather than on one sized by a utilization figure.
 ifeq ($(KAC_UNIT),kac_lpm_top)
-export CORE_UTILIZATION = 30
+export DIE_AREA = 0 0 520 460
+export CORE_AREA = 5 5 515 455
 export PLACE_DENSITY = 0.50
-export MACRO_PLACE_HALO = 10 10
+export MACRO_PLACE_HALO = 6 6
 export PLACE_PINS_ARGS = -min_distance 4 -min_distance_in_tracks
+export DETAILED_ROUTE_END_ITERATION = 30
 endif
 export PRE_CTS_TCL = $(KAC_ROOT)/syn/repair.tcl
 export PRE_GLOBAL_ROUTE_TCL = $(KAC_ROOT)/syn/repair.tcl
