@@ -3,7 +3,7 @@
 SHELL := /bin/bash
 .SHELLFLAGS := -o pipefail -c
 .DEFAULT_GOAL := ci
-.PHONY: ci lint test elab synth pnr gate gate-test gate-reset gate-lpm-test gate-lpm-reset formal coverage mutants cases lpm-cases flow-cases flow-small-list clean FORCE
+.PHONY: ci lint test test-flow elab synth pnr gate gate-test gate-reset gate-lpm-test gate-lpm-reset formal coverage mutants cases lpm-cases flow-cases flow-small-list clean FORCE
 
 BUILD := build
 SEED ?= 1
@@ -220,6 +220,10 @@ $(BUILD)/lint/kac_lpm_tb.status: FORCE
 test: $(UNIT_RESULTS) $(TOP_RESULTS) $(LPM_RESULTS) $(FLOW_RESULTS)
 	$(call summarize,$^)
 
+# The flow table's tests alone
+test-flow: $(BUILD)/unit/kac_flow_upd/result $(FLOW_RESULTS)
+	$(call summarize,$^)
+
 $(BUILD)/unit/%/obj/Vtb: FORCE
 	$(call vl_build,$(BUILD)/unit/$*/obj,tb_$*,dv/unit/$*/tb.f,$(VL_O0))
 
@@ -266,12 +270,14 @@ $(BUILD)/lpm/%/result: $$(call lpm_bin,$$*) $(BUILD)/lpm_cases/.done FORCE
 	  $(if $(LPM_CASE_$*),+case=$(BUILD)/lpm_cases/$(LPM_CASE_$*)) $(LPM_ARGS_$*))
 
 # Flow table testbench at full size, and at 16 buckets per way for the tests
-# that fill buckets or force collisions
+# that fill buckets or force collisions. Both build without optimization: the
+# optimized build takes over 20 minutes for one large generated file, and every
+# flow test then runs in about two minutes less than it saves.
 $(FLOW_BIN): FORCE
-	$(call vl_build,$(@D),kac_flow_tb,dv/tb/kac_flow_tb.f,$(VL_TOP_OPT))
+	$(call vl_build,$(@D),kac_flow_tb,dv/tb/kac_flow_tb.f,$(VL_O0))
 
 $(BUILD)/flow16/obj/Vkac_flow_tb: FORCE
-	$(call vl_build,$(@D),kac_flow_tb,dv/tb/kac_flow_tb.f,$(VL_TOP_OPT) -GBuckets=$(FLOW_SMALL_BUCKETS))
+	$(call vl_build,$(@D),kac_flow_tb,dv/tb/kac_flow_tb.f,$(VL_O0) -GBuckets=$(FLOW_SMALL_BUCKETS))
 
 flow-cases: $(BUILD)/flow_cases/.done
 

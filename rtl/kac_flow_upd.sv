@@ -94,7 +94,8 @@ module kac_flow_upd
     SlotAge,
     SlotNew,
     SlotMove,
-    SlotPlace
+    SlotPlace,
+    SlotHold
   } slot_plan_e;
 
   // One access of the engine. The way and slot name the slot that a refresh, READ, INVALIDATE
@@ -187,6 +188,7 @@ module kac_flow_upd
   path_idx_t             move_q;
   kac_flow_pos_t         move_source;
   kac_flow_pos_t         move_dest;
+  logic                  chain_held;
   logic                  search_way_q;
   kac_flow_bucket_t      search_bucket;
   logic                  pick_pending_q;
@@ -234,6 +236,8 @@ module kac_flow_upd
   kac_flow_slot_idx_t    free_slot;
   logic                  victim_found;
   kac_flow_slot_idx_t    victim_slot;
+  kac_table_t            victim_table;
+  kac_key_t              victim_key;
   kac_flow_pos_t         pick_pos;
 
   // Command evaluation
@@ -304,6 +308,7 @@ module kac_flow_upd
   assign command_pair = (state_q == StHash) ? crc_pair : hash_q;
   assign move_source = path_q[move_q-path_idx_t'(1)];
   assign move_dest = path_q[move_q];
+  assign chain_held = command_active_q && (phase_q == PhaseMove) && (move_q < len_q);
 
   always_comb begin
     command_access = '0;
@@ -447,6 +452,14 @@ module kac_flow_upd
     unique case (acc_q.op)
       OpRefresh: begin
         plan[acc_q.way][acc_q.slot] = SlotAge;
+
+        // Leave the old slot of a victim that has been copied as it is, bad or not, because the
+        // next move overwrites it. Scrubbing it here would count its flow out twice, once now
+        // and once when its copy is scrubbed.
+        if (chain_held && acc_q.way == move_dest.way
+            && acc_q.bucket[acc_q.way] == move_dest.bucket) begin
+          plan[move_dest.way][move_dest.slot] = SlotHold;
+        end
       end
       OpStep: begin
         for (int unsigned way = 0; way < FlowWays; way++) begin
@@ -496,19 +509,11 @@ module kac_flow_upd
     endcase
   end
 
-  // Select one slot of the words read: a move's victim from the other way in the write cycle,
-  // the victim picked in a search, or else the slot that SEARCH or READ returns
-  always_comb begin
-    select_way  = pos_q.way;
-    select_slot = pos_q.slot;
-    if (state_q == StWrite) begin
-      select_way  = !acc_q.way;
-      select_slot = acc_q.source_slot;
-    end else if (pick) begin
-      select_way  = search_way_q;
-      select_slot = victim_slot;
-    end
-  end
+  // Select one slot of the words read, a move's victim from the other way in the write cycle and
+  // else the slot that SEARCH or READ returns. Both selects are registers, which keeps the
+  // victim pick out of the write data path.
+  assign select_way = (state_q == StWrite) ? !acc_q.way : pos_q.way;
+  assign select_slot = (state_q == StWrite) ? acc_q.source_slot : pos_q.slot;
 
   assign selected = word_q[select_way][select_slot];
   assign source_valid = slot_valid[!acc_q.way][acc_q.source_slot];
@@ -520,7 +525,8 @@ module kac_flow_upd
     for (int unsigned way = 0; way < FlowWays; way++) begin
       for (int unsigned slot = 0; slot < FlowSlots; slot++) begin
         logic replaced;
-        replaced = (plan[way][slot] == SlotMove) || (plan[way][slot] == SlotPlace);
+        replaced = (plan[way][slot] == SlotMove) || (plan[way][slot] == SlotPlace)
+            || (plan[way][slot] == SlotHold);
         drop[way][slot] = acc_q.write_ways[way] && slot_valid[way][slot] && !replaced
             && (plan[way][slot] == SlotClear || slot_bad[way][slot]);
         scrub[way][slot] = acc_q.write_ways[way] && slot_bad[way][slot] && !replaced;
@@ -561,6 +567,7 @@ module kac_flow_upd
           SlotNew:   new_word[way][slot] = flow_seal(new_body, plan_age_q[way][slot]);
           SlotMove:  new_word[way][slot] = source_valid ? flow_set_age(selected, '0) : '0;
           SlotPlace: new_word[way][slot] = flow_seal(new_body, '0);
+          SlotHold:  new_word[way][slot] = kept;
           default:   new_word[way][slot] = slot_clean[way][slot] ? kept : '0;
         endcase
       end
@@ -630,6 +637,9 @@ module kac_flow_upd
       end
     end
   end
+
+  assign victim_table = word_q[search_way_q][victim_slot].body.table_id;
+  assign victim_key = word_q[search_way_q][victim_slot].body.key;
 
   assign pick_pos = '{
           way: search_way_q,
@@ -887,7 +897,7 @@ module kac_flow_upd
 
     // Hash the victim as stored
     if (path_push) begin
-      msg_q <= flow_message(selected.body.table_id, selected.body.key);
+      msg_q <= flow_message(victim_table, victim_key);
     end
 
     if (state_q == StHash) begin

@@ -408,17 +408,23 @@
   endfunction
 
   function automatic string gen_got_text(cmd_result_t r);
-    return $sformatf(
-        "outcome %s, moves %0d, position %0d/%0d/%0d%s",
+    string text;
+    text = $sformatf(
+        "outcome %s, moves %0d, position %0d/%0d/%0d",
         gen_outcome_text(
             int'(r.outcome)
         ),
         r.moves,
         r.pos.way,
         r.pos.bucket,
-        r.pos.slot,
-        r.pos_valid ? "" : " (not valid)"
+        r.pos.slot
     );
+    if (!r.pos_valid) text = {text, " (not valid)"};
+    return text;
+  endfunction
+
+  function automatic string gen_field_text(int value);
+    return value < 0 ? "-" : $sformatf("%0d", value);
   endfunction
 
   // Check outcome, moves and position against the script line
@@ -435,17 +441,25 @@
     end
     if (!ok)
       fail($sformatf(
-           "%s: expected %s, moves %0d, position %0d/%0d/%0d, got %s",
+           "%s: expected %s, moves %s, position %s/%s/%s, got %s",
            gen_op_text(
                op
            ),
            gen_outcome_text(
                op.outcome
            ),
-           op.moves,
-           op.way,
-           op.bucket,
-           op.slot,
+           gen_field_text(
+               op.moves
+           ),
+           gen_field_text(
+               op.way
+           ),
+           gen_field_text(
+               op.bucket
+           ),
+           gen_field_text(
+               op.slot
+           ),
            gen_got_text(
                r
            )
