@@ -70,14 +70,16 @@ export PLACE_DENSITY = 0.45
 export MACRO_PLACE_HALO = 10 10
 export PLACE_PINS_ARGS = -min_distance 4 -min_distance_in_tracks
 endif
-# The LPM engine is laid out whole at full size. Its forty 256 x 256 node
-# macros (111,720 um2) would fit ten across and four high in 333 x 336 um; the
-# die leaves a channel of about 15 um around each macro for the 1,044-bit read
-# and write buses and the cells, so that the router works on a die close to the
-# macros rather than on one sized by a utilization figure.
+# The LPM engine is laid out whole at full size. Its node memory maps onto 27
+# macros of 2048 x 39 (91,450 um2, each 20 um wide and 167 um tall). With a
+# 6 um halo, 14 of them fit side by side in 453 um and two rows in 357 um. The
+# die leaves a strip between and around the rows for the cells, so that the
+# router works on a die close to the macros rather than one sized by a
+# utilization figure.
 ifeq ($(KAC_UNIT),kac_lpm_top)
-export DIE_AREA = 0 0 520 460
-export CORE_AREA = 5 5 515 455
+export CORE_UTILIZATION =
+export DIE_AREA = 0 0 500 420
+export CORE_AREA = 5 5 495 415
 export PLACE_DENSITY = 0.50
 export MACRO_PLACE_HALO = 6 6
 export PLACE_PINS_ARGS = -min_distance 4 -min_distance_in_tracks
