@@ -7,6 +7,7 @@ rtl/kac_clkgate.sv
 rtl/kac_axil_slave.sv
 rtl/kac_flow_reg.sv
 rtl/kac_flow_front.sv
+rtl/kac_flow_ram.sv
 rtl/kac_flow_mem.sv
 rtl/kac_flow_match.sv
 rtl/kac_flow_upd.sv

@@ -41,14 +41,18 @@ module kac_flow_age
 
   localparam int unsigned RefreshIdxW = $clog2(FlowRefreshDepth);
   localparam int unsigned EvictIdxW = $clog2(FlowEvictDepth);
+  localparam int unsigned EvictLanes = FlowEvictRoom;
+  localparam int unsigned LaneIdxW = $clog2(EvictLanes);
   localparam int unsigned TimerW = 32;
   localparam int unsigned PushW = 4;
+  localparam logic [TimerW-1:0] TimerStart = TimerW'(2);
   localparam kac_flow_bucket_t IndexMask = kac_flow_bucket_t'(Buckets - 1);
   localparam logic [FlowEvictCountW-1:0] StepLevelMax =
       FlowEvictCountW'(FlowEvictDepth - FlowEvictRoom);
 
   typedef logic [RefreshIdxW-1:0] refresh_idx_t;
   typedef logic [EvictIdxW-1:0] evict_idx_t;
+  typedef logic [LaneIdxW-1:0] lane_idx_t;
   typedef logic [FlowEvictCountW-1:0] evict_count_t;
   typedef logic [PushW-1:0] push_count_t;
 
@@ -97,22 +101,32 @@ module kac_flow_age
   logic             [        FlowWays-1:0][FlowSlots-1:0] step_hit;
   logic             [ FlowBucketSlots-1:0]                evict_flag;
   kac_flow_evict_t  [ FlowBucketSlots-1:0]                evict_report;
-  evict_idx_t       [ FlowBucketSlots-1:0]                evict_target;
+  lane_idx_t        [ FlowBucketSlots-1:0]                evict_lane;
   push_count_t                                            pushes;
 
   // Eviction queue
   kac_flow_evict_t  [  FlowEvictDepth-1:0]                evict_q;
-  logic             [  FlowEvictDepth-1:0]                evict_write;
-  kac_flow_evict_t  [  FlowEvictDepth-1:0]                evict_data;
+  kac_flow_evict_t  [      EvictLanes-1:0]                evict_lane_data;
   evict_idx_t                                             evict_head_q;
   evict_idx_t                                             evict_tail_q;
   evict_count_t                                           evict_level_q;
 
   // Store posted refreshes
-  always_ff @(posedge clk_i) begin
-    if (refresh_post_valid_i) begin
-      refresh_q[refresh_tail_q] <= refresh_post_i;
+  for (genvar entry = 0; entry < FlowRefreshDepth; entry++) begin : g_refresh
+    logic          refresh_clk;
+    kac_flow_pos_t refresh_entry_q;
+
+    kac_clkgate u_refresh_gate (
+        .clk_i(clk_i),
+        .en_i (refresh_post_valid_i && refresh_tail_q == refresh_idx_t'(entry)),
+        .clk_o(refresh_clk)
+    );
+
+    always_ff @(posedge refresh_clk) begin
+      refresh_entry_q <= refresh_post_i;
     end
+
+    assign refresh_q[entry] = refresh_entry_q;
   end
 
   // Track which entries are held
@@ -148,20 +162,21 @@ module kac_flow_age
   // Time the steps while aging is on and the init sweep is over
   assign enabled = age_cfg_i.enable && init_done_i;
 
-  // The timer runs one count ahead of the cycles since the last take, so that a registered
-  // compare makes the step due exactly one period after the take
+  // Count from 2 at the take, so that the registered compare raises the request a cycle before
+  // the period ends and the engine's take lands exactly on it. Keep counting while a step waits,
+  // so that a period written meanwhile applies to the whole wait.
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      timer_q <= TimerW'(1);
+      timer_q <= TimerStart;
       due_q   <= 1'b0;
     end else if (!enabled) begin
-      timer_q <= TimerW'(1);
+      timer_q <= TimerStart;
       due_q   <= 1'b0;
     end else if (step_take_i) begin
-      timer_q <= TimerW'(2);
+      timer_q <= TimerStart + TimerW'(1);
       due_q   <= 1'b0;
-    end else if (!due_q) begin
-      timer_q <= timer_q + TimerW'(1);
+    end else begin
+      timer_q <= timer_q + TimerW'(timer_q != '1);
       due_q   <= timer_q >= age_cfg_i.period;
     end
   end
@@ -219,7 +234,7 @@ module kac_flow_age
             table_id: step_slots_i[way][slot].table_id,
             flow_id: step_slots_i[way][slot].flow_id
         };
-        evict_target[way*FlowSlots+slot] = evict_tail_q + evict_idx_t'(pushes);
+        evict_lane[way*FlowSlots+slot] = lane_idx_t'(evict_tail_q) + lane_idx_t'(pushes);
         pushes = pushes + push_count_t'(evict_flag[way*FlowSlots+slot]);
       end
     end
@@ -227,26 +242,38 @@ module kac_flow_age
 
   assign evict_pushes_o = pushes;
 
-  // Route each eviction to its queue entry
+  // Route each eviction to its lane. The pushes of one step land on consecutive entries, at
+  // most one per lane, so an entry only has to choose between nothing and its lane.
   always_comb begin
-    evict_write = '0;
-    evict_data  = '0;
-    for (int unsigned entry = 0; entry < FlowEvictDepth; entry++) begin
+    evict_lane_data = '0;
+    for (int unsigned lane = 0; lane < EvictLanes; lane++) begin
       for (int unsigned report = 0; report < FlowBucketSlots; report++) begin
-        if (evict_flag[report] && evict_target[report] == evict_idx_t'(entry)) begin
-          evict_write[entry] = 1'b1;
-          evict_data[entry]  = evict_report[report];
+        if (evict_flag[report] && evict_lane[report] == lane_idx_t'(lane)) begin
+          evict_lane_data[lane] = evict_lane_data[lane] | evict_report[report];
         end
       end
     end
   end
 
-  always_ff @(posedge clk_i) begin
-    for (int unsigned entry = 0; entry < FlowEvictDepth; entry++) begin
-      if (evict_write[entry]) begin
-        evict_q[entry] <= evict_data[entry];
-      end
+  // Write the entries from the tail on, one per push
+  for (genvar entry = 0; entry < FlowEvictDepth; entry++) begin : g_evict
+    evict_idx_t      offset;
+    logic            evict_clk;
+    kac_flow_evict_t evict_entry_q;
+
+    assign offset = evict_idx_t'(entry) - evict_tail_q;
+
+    kac_clkgate u_evict_gate (
+        .clk_i(clk_i),
+        .en_i (offset < pushes),
+        .clk_o(evict_clk)
+    );
+
+    always_ff @(posedge evict_clk) begin
+      evict_entry_q <= evict_lane_data[entry%EvictLanes];
     end
+
+    assign evict_q[entry] = evict_entry_q;
   end
 
   // Move the eviction pointers and level
@@ -271,6 +298,8 @@ module kac_flow_age
   `KAC_STATIC_ASSERT(refresh_depth_power_of_two, FlowRefreshDepth == 2 ** RefreshIdxW)
   `KAC_STATIC_ASSERT(evict_depth_power_of_two, FlowEvictDepth == 2 ** EvictIdxW)
   `KAC_STATIC_ASSERT(step_fits_queue, FlowEvictRoom <= FlowEvictDepth && FlowEvictRoom < 2 ** PushW)
+  `KAC_STATIC_ASSERT(evict_lanes_fit,
+                     EvictLanes == 2 ** LaneIdxW && FlowEvictDepth % EvictLanes == 0)
 
 `ifndef SYNTHESIS
   // Held entries run from the head for the count, and the pointers agree with the counts
@@ -292,6 +321,80 @@ module kac_flow_age
 
   assign refresh_span = refresh_tail_q - refresh_head_q;
   assign evict_span   = evict_tail_q - evict_head_q;
+
+  // Count the cycles since the last take, while aging stays on with one period
+  logic [TimerW-1:0] since_take_q;
+  logic [TimerW-1:0] period_q;
+  logic              period_held_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      since_take_q  <= '0;
+      period_q      <= '0;
+      period_held_q <= 1'b0;
+    end else begin
+      period_q <= age_cfg_i.period;
+      if (step_take_i) begin
+        since_take_q  <= TimerW'(1);
+        period_held_q <= enabled;
+      end else begin
+        since_take_q  <= since_take_q + TimerW'(since_take_q != '1);
+        period_held_q <= period_held_q && enabled && age_cfg_i.period == period_q;
+      end
+    end
+  end
+
+  // Remember the entry that each eviction of a step must reach
+  logic            [FlowBucketSlots-1:0] landed_flag_q;
+  evict_idx_t      [FlowBucketSlots-1:0] landed_entry_q;
+  kac_flow_evict_t [FlowBucketSlots-1:0] landed_report_q;
+  logic                                  evict_landed_ok;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      landed_flag_q <= '0;
+    end else begin
+      landed_flag_q <= evict_flag;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    evict_idx_t entry;
+    entry = evict_tail_q;
+    for (int unsigned report = 0; report < FlowBucketSlots; report++) begin
+      landed_entry_q[report]  <= entry;
+      landed_report_q[report] <= evict_report[report];
+      entry = entry + evict_idx_t'(evict_flag[report]);
+    end
+  end
+
+  always_comb begin
+    evict_landed_ok = 1'b1;
+    for (int unsigned report = 0; report < FlowBucketSlots; report++) begin
+      if (landed_flag_q[report] && evict_q[landed_entry_q[report]] != landed_report_q[report]) begin
+        evict_landed_ok = 1'b0;
+      end
+    end
+  end
+
+  // Count the reports routed to each lane
+  logic evict_lanes_ok;
+
+  always_comb begin
+    int unsigned lane_reports;
+    evict_lanes_ok = 1'b1;
+    for (int unsigned lane = 0; lane < EvictLanes; lane++) begin
+      lane_reports = 0;
+      for (int unsigned report = 0; report < FlowBucketSlots; report++) begin
+        if (evict_flag[report] && evict_lane[report] == lane_idx_t'(lane)) begin
+          lane_reports++;
+        end
+      end
+      if (lane_reports > 1) begin
+        evict_lanes_ok = 1'b0;
+      end
+    end
+  end
 `endif
 
   // Refresh queue
@@ -308,6 +411,8 @@ module kac_flow_age
   `KAC_ASSERT(evict_no_underflow, evict_pop_i |-> evict_valid_o)
   `KAC_ASSERT(evict_level_range, 32'(evict_level_q) <= FlowEvictDepth)
   `KAC_ASSERT(evict_pointers, evict_idx_t'(evict_level_q) == evict_span)
+  `KAC_ASSERT(evict_lane_alone, evict_lanes_ok)
+  `KAC_ASSERT(evict_landed, evict_landed_ok)
   `KAC_ASSERT_KNOWN(evict_valid_known, evict_valid_o)
 
   // Steps
@@ -319,6 +424,11 @@ module kac_flow_age
   `KAC_ASSERT(step_pushes_bound, 32'(pushes) <= FlowEvictRoom)
   `KAC_ASSERT(step_index_range, 32'(index_q) < Buckets)
   `KAC_ASSERT(step_req_enabled, step_req_o |-> enabled)
+  `KAC_ASSERT(step_req_period, step_req_o && $stable(age_cfg_i.period)
+                               |-> timer_q > age_cfg_i.period || timer_q == '1)
+  `KAC_ASSERT(
+      step_take_spacing,
+      step_take_i && period_held_q && age_cfg_i.period == period_q |-> since_take_q >= period_q)
   `KAC_ASSERT_KNOWN(step_req_known, step_req_o)
 
   `KAC_COVER(refresh_full, 32'(refresh_count_q) == FlowRefreshDepth)
@@ -329,6 +439,7 @@ module kac_flow_age
   `KAC_COVER(step_evicts_eight, step_eval_i && 32'(pushes) == FlowBucketSlots)
   `KAC_COVER(step_waits_for_room, due_q && !step_room)
   `KAC_COVER(step_index_wrap, step_take_i && index_q == IndexMask)
+  `KAC_COVER(step_on_time, step_take_i && period_held_q && since_take_q == period_q)
   `KAC_COVER(evict_full, 32'(evict_level_q) == FlowEvictDepth)
   `KAC_COVER(evict_push_pop, pushes != '0 && evict_pop_i)
 

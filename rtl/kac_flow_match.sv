@@ -41,7 +41,7 @@ module kac_flow_match
   typedef logic [1:0] flight_t;
   typedef logic [RoomW-1:0] room_count_t;
 
-  // Slot fields kept from the data cycle for the select stage
+  // Slot fields offered by the data cycle
   typedef struct packed {
     logic          static_flow;
     kac_flow_age_t age;
@@ -57,22 +57,32 @@ module kac_flow_match
 
   typedef slot_pick_t [FlowWays-1:0][FlowSlots-1:0] pair_pick_t;
 
+  // Lookup outcome kept for the select stage
+  typedef struct packed {
+    kac_tag_t      tag;
+    kac_table_t    table_id;
+    logic          hit;
+    logic          parity_error;
+    kac_action_t   action;
+    kac_flow_id_t  flow_id;
+    logic          refresh;
+    kac_flow_pos_t refresh_pos;
+  } select_t;
+
   // Data cycle
   kac_table_t                               ref_table;
   kac_key_t                                 ref_key;
   pair_pick_t                               pick_d;
-
-  // Select stage
-  logic                                     select_valid_q;
-  pair_pick_t                               pick_q;
-  kac_tag_t                                 select_tag_q;
-  kac_table_t                               select_table_q;
-  kac_flow_pair_t                           select_bucket_q;
   logic                                     hit;
   logic                                     any_bad;
   slot_data_t                               hit_slot;
   logic                                     hit_way;
   kac_flow_slot_idx_t                       hit_index;
+  select_t                                  select_d;
+
+  // Select stage
+  logic                                     select_valid_q;
+  select_t                                  select_q;
   kac_flow_result_t                         result;
 
   // Result queue
@@ -119,7 +129,39 @@ module kac_flow_match
     end
   end
 
-  // Register the slots for the select stage
+  // Take the first hit, way 0 slot 0 first
+  always_comb begin
+    hit       = 1'b0;
+    any_bad   = 1'b0;
+    hit_slot  = pick_d[0][0].data;
+    hit_way   = 1'b0;
+    hit_index = '0;
+    for (int unsigned way = 0; way < FlowWays; way++) begin
+      for (int unsigned slot = 0; slot < FlowSlots; slot++) begin
+        any_bad = any_bad || pick_d[way][slot].bad;
+        if (!hit && pick_d[way][slot].hit) begin
+          hit       = 1'b1;
+          hit_slot  = pick_d[way][slot].data;
+          hit_way   = 1'(way);
+          hit_index = kac_flow_slot_idx_t'(slot);
+        end
+      end
+    end
+  end
+
+  // Register the chosen slot rather than all eight, and post a refresh for a hit on an aged,
+  // non-static slot
+  assign select_d = '{
+          tag: data_i.meta.tag,
+          table_id: data_i.meta.table_id,
+          hit: hit,
+          parity_error: any_bad && !hit,
+          action: hit_slot.action,
+          flow_id: hit ? hit_slot.flow_id : '0,
+          refresh: hit && !hit_slot.static_flow && (hit_slot.age != '0),
+          refresh_pos: '{way: hit_way, bucket: data_i.bucket[hit_way], slot: hit_index}
+      };
+
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       select_valid_q <= 1'b0;
@@ -129,44 +171,18 @@ module kac_flow_match
   end
 
   always_ff @(posedge clk_i) begin
-    pick_q          <= pick_d;
-    select_tag_q    <= data_i.meta.tag;
-    select_table_q  <= data_i.meta.table_id;
-    select_bucket_q <= data_i.bucket;
-  end
-
-  // Take the first hit, way 0 slot 0 first
-  always_comb begin
-    hit       = 1'b0;
-    any_bad   = 1'b0;
-    hit_slot  = pick_q[0][0].data;
-    hit_way   = 1'b0;
-    hit_index = '0;
-    for (int unsigned way = 0; way < FlowWays; way++) begin
-      for (int unsigned slot = 0; slot < FlowSlots; slot++) begin
-        any_bad = any_bad || pick_q[way][slot].bad;
-        if (!hit && pick_q[way][slot].hit) begin
-          hit       = 1'b1;
-          hit_slot  = pick_q[way][slot].data;
-          hit_way   = 1'(way);
-          hit_index = kac_flow_slot_idx_t'(slot);
-        end
-      end
-    end
+    select_q <= select_d;
   end
 
   // Form the result, a miss taking the table's default action
-  assign result.tag = select_tag_q;
-  assign result.hit = hit;
-  assign result.action = hit ? hit_slot.action : cfg_i[select_table_q].default_action;
-  assign result.flow_id = hit ? hit_slot.flow_id : '0;
-  assign result.parity_error = any_bad && !hit;
+  assign result.tag = select_q.tag;
+  assign result.hit = select_q.hit;
+  assign result.action = select_q.hit ? select_q.action : cfg_i[select_q.table_id].default_action;
+  assign result.flow_id = select_q.flow_id;
+  assign result.parity_error = select_q.parity_error;
 
-  // Post a refresh for a hit on an aged, non-static slot
-  assign refresh_valid_o = select_valid_q && hit && !hit_slot.static_flow && (hit_slot.age != '0);
-  assign refresh_o.way = hit_way;
-  assign refresh_o.bucket = select_bucket_q[hit_way];
-  assign refresh_o.slot = hit_index;
+  assign refresh_valid_o = select_valid_q && select_q.refresh;
+  assign refresh_o = select_q.refresh_pos;
 
   // Queue the results in grant order
   assign push = select_valid_q;
@@ -323,7 +339,7 @@ module kac_flow_match
   `KAC_COVER(match_full_rate, push && pop && lookup_fire_i)
   `KAC_COVER(match_refresh_post, refresh_valid_o)
   `KAC_COVER(match_parity_error, push && result.parity_error)
-  `KAC_COVER(match_hit_way1, push && result.hit && hit_way)
+  `KAC_COVER(match_hit_way1, push && result.hit && refresh_o.way)
   `KAC_COVER(match_update_read, data_i.update)
 `endif
 

@@ -83,11 +83,12 @@ module kac_flow_mem
     assign ram_we[way] = upd_gnt && upd_req_i.write;
     assign ram_addr = upd_gnt ? index_t'(upd_req_i.bucket[way]) : index_t'(lookup_i.bucket[way]);
 
-    kac_ram_sp #(
+    kac_flow_ram #(
         .Depth(Buckets),
         .Width(WordW)
     ) u_ram (
         .clk_i  (clk_i),
+        .rst_ni (rst_ni),
         .ce_i   (ram_ce[way]),
         .we_i   (ram_we[way]),
         .addr_i (ram_addr),
@@ -212,6 +213,9 @@ module kac_flow_mem
               lock_q |-> lock_cycle_q != '0 && 3'(lookup_wait_q) <= 3'(lock_cycle_q))
   `KAC_ASSERT(mem_lookup_wait_tie, lock_q || lookup_wait_q == '0 || last_upd_q)
   `KAC_ASSERT(mem_lookup_after_write, lock_end && lookup_valid_i |=> lookup_gnt)
+
+  // The read data of a locking read stay on the outputs until the cycle after its write
+  `KAC_ASSERT(mem_rdata_held, lock_q |=> $stable(rdata_o))
 
   // Data cycle
   `KAC_ASSERT(mem_data_one_owner, !(data_o.lookup && data_o.update))
