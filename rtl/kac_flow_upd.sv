@@ -55,7 +55,7 @@ module kac_flow_upd
   localparam logic [CrcW-1:0] LowMask = ~({CrcW{1'b1}} << BucketBits);
   localparam logic [CrcW-1:0] HighMask = ~({CrcW{1'b1}} >> BucketBits);
   localparam kac_flow_bucket_t LastBucket = kac_flow_bucket_t'(Buckets - 1);
-  localparam int unsigned PathDepth = FlowKickMax + 1;
+  localparam int unsigned PathDepth = FlowKickMax;
   localparam int unsigned EventW = 4;
 
   // Galois LFSR, x^16 + x^14 + x^13 + x^11 + 1, never zero
@@ -71,8 +71,7 @@ module kac_flow_upd
     StRead,
     StData,
     StModify,
-    StWrite,
-    StPick
+    StWrite
   } state_e;
 
   typedef enum logic [1:0] {
@@ -81,13 +80,15 @@ module kac_flow_upd
     OpCommand
   } op_e;
 
-  typedef enum logic [1:0] {
+  typedef enum logic [2:0] {
     PhaseFirst,
-    PhaseSearch,
+    PhaseSecond,
+    PhaseLook,
+    PhaseReread,
     PhaseMove
   } phase_e;
 
-  // What the modify cycle writes into a slot
+  // What the write makes of a slot
   typedef enum logic [2:0] {
     SlotKeep,
     SlotClear,
@@ -99,10 +100,12 @@ module kac_flow_upd
   } slot_plan_e;
 
   // One access of the engine. The way and slot name the slot that a refresh, READ, INVALIDATE
-  // or move targets, and a move copies source_slot of the other way.
+  // or move targets, and a move copies source_slot of the other way. A capture loads the word
+  // of the way into the bucket buffer in the data cycle.
   typedef struct packed {
     op_e                 op;
     logic                lock;
+    logic                capture;
     logic [FlowWays-1:0] read_ways;
     logic [FlowWays-1:0] write_ways;
     kac_flow_pair_t      bucket;
@@ -125,8 +128,32 @@ module kac_flow_upd
   typedef slot_plan_e [FlowWays-1:0][FlowSlots-1:0] slot_plans_t;
   typedef kac_flow_age_t [FlowWays-1:0][FlowSlots-1:0] slot_ages_t;
 
+  // Sources of one slot of the write data; a slot with no source is written as zeros
+  typedef struct packed {
+    logic          from_read;
+    logic          from_new;
+    logic          from_move;
+    logic          age_read;
+    kac_flow_age_t age;
+  } slot_source_t;
+  typedef slot_source_t [FlowWays-1:0][FlowSlots-1:0] slot_sources_t;
+
   function automatic logic [FlowWays-1:0] way_mask(logic way);
     return FlowWays'(1) << way;
+  endfunction
+
+  function automatic kac_flow_slot_t slot_fill(logic enable);
+    return {$bits(kac_flow_slot_t) {enable}};
+  endfunction
+
+  // Select one slot of a word with a one-hot select, as an AND-OR rather than a multiplexer tree
+  function automatic kac_flow_slot_t pick_slot(kac_flow_word_t word, logic [FlowSlots-1:0] select);
+    kac_flow_slot_t picked;
+    picked = '0;
+    for (int unsigned slot = 0; slot < FlowSlots; slot++) begin
+      picked = picked | (slot_fill(select[slot]) & word[slot]);
+    end
+    return picked;
   endfunction
 
   function automatic slot_plans_t clear_all();
@@ -139,138 +166,179 @@ module kac_flow_upd
     return plans;
   endfunction
 
+  // First slot of the mask in the order start, start + 1, ... modulo the slot count
+  function automatic kac_flow_slot_idx_t rotated_first(slot_mask_t mask, kac_flow_slot_idx_t start);
+    kac_flow_slot_idx_t first;
+    logic found;
+    first = start;
+    found = 1'b0;
+    for (int unsigned offset = 0; offset < FlowSlots; offset++) begin
+      kac_flow_slot_idx_t slot;
+      slot = start + kac_flow_slot_idx_t'(offset);
+      if (!found && mask[slot]) begin
+        found = 1'b1;
+        first = slot;
+      end
+    end
+    return first;
+  endfunction
+
   // Sequencer
-  state_e                state_q;
-  state_e                state_d;
-  access_t               acc_q;
-  access_t               next_access;
-  access_t               refresh_access;
-  access_t               step_access;
-  access_t               command_access;
-  logic                  decide;
-  logic                  other_work;
-  logic                  refresh_go;
-  logic                  command_go;
-  logic                  take_go;
-  logic                  step_go;
-  logic                  access_go;
-  logic                  last_refresh_q;
-  lfsr_t                 lfsr_q;
+  state_e                      state_q;
+  state_e                      state_d;
+  access_t                     acc_q;
+  access_t                     next_access;
+  access_t                     refresh_access;
+  access_t                     step_access;
+  access_t                     command_access;
+  logic                        decide;
+  logic                        other_work;
+  logic                        refresh_go;
+  logic                        command_go;
+  logic                        take_go;
+  logic                        step_go;
+  logic                        access_go;
+  logic                        last_refresh_q;
+  logic                        hash_pending_q;
+  lfsr_t                       lfsr_q;
 
   // Init sweep
-  kac_flow_bucket_t      init_q;
-  logic                  init_done_q;
+  kac_flow_bucket_t            init_q;
+  logic                        init_done_q;
 
   // Command
-  logic                  command_active_q;
-  phase_e                phase_q;
-  kac_flow_cmd_e         code_q;
-  logic                  static_q;
-  kac_action_t           action_q;
-  kac_flow_id_t          flow_id_q;
-  kac_flow_pos_t         cmd_pos_q;
-  kac_flow_lookup_t      key_q;
-  kac_flow_kick_t        kick_q;
-  kac_flow_bucket_t      flush_q;
-  kac_key_t              take_key;
-  kac_flow_body_t        new_body;
+  logic                        command_active_q;
+  phase_e                      phase_q;
+  kac_flow_cmd_e               code_q;
+  logic                        command_clk;
+  logic                        static_q;
+  kac_action_t                 action_q;
+  kac_flow_id_t                flow_id_q;
+  kac_flow_pos_t               cmd_pos_q;
+  kac_flow_lookup_t            key_q;
+  kac_flow_kick_t              kick_q;
+  kac_flow_bucket_t            flush_q;
+  logic                        found_q;
+  kac_flow_slot_idx_t          found_slot_q;
+  kac_key_t                    take_key;
+  kac_flow_body_t              new_body;
+
+  // Bucket buffer, the current bucket of the search or the word of SEARCH and READ
+  logic                        read_way;
+  kac_flow_word_t              read_word;
+  logic                        buffer_load;
+  logic                        buffer_clk;
+  kac_flow_word_t              buffer_q;
+  kac_flow_slot_idx_t          buffer_select;
+  kac_flow_slot_t              selected;
 
   // Hash
-  kac_flow_msg_t         msg_q;
-  crc_t                  crc;
-  kac_flow_pair_t        crc_pair;
-  kac_flow_pair_t        hash_q;
-  kac_flow_pair_t        command_pair;
+  logic                        hash_key;
+  kac_flow_msg_t               msg;
+  crc_t                        crc;
+  kac_flow_pair_t              crc_pair;
+  kac_flow_pair_t              hash_q;
+  kac_flow_pair_t              command_pair;
 
-  // Cuckoo path, the victims in order and then the free slot at the end
-  path_t                 path_q;
-  path_idx_t             len_q;
-  path_idx_t             move_q;
-  kac_flow_pos_t         move_source;
-  kac_flow_pos_t         move_dest;
-  logic                  chain_held;
-  logic                  search_way_q;
-  kac_flow_bucket_t      search_bucket;
-  logic                  pick_pending_q;
+  // Cuckoo path: the victims in order, the last victim's destination bucket, and the
+  // candidates of the current step
+  path_t                       path_q;
+  path_idx_t                   len_q;
+  path_idx_t                   move_q;
+  logic                        dest_way_q;
+  kac_flow_bucket_t            dest_bucket_q;
+  kac_flow_pos_t               move_source;
+  kac_flow_pos_t               move_dest;
+  logic                        search_way_q;
+  kac_flow_bucket_t            search_bucket_q;
+  slot_mask_t                  cand_q;
+  kac_flow_slot_idx_t          start_q;
+  kac_flow_slot_idx_t          cand_slot_q;
+  kac_flow_slot_idx_t          look_slot_q;
+  logic                        look_issue;
+  logic                        look_direct;
+  logic                        hash_ahead;
+  logic                  [1:0] cand_rank_q;
+  logic                        first_hash_q;
+  kac_flow_slot_idx_t          first_slot_q;
+  kac_flow_bucket_t            first_bucket_q;
 
-  // Words read, as registered in the data cycle
-  pair_words_t           word_q;
-  kac_flow_pair_status_t status_q;
-  slot_flags_t           slot_valid;
-  slot_flags_t           slot_clean;
-  slot_flags_t           slot_bad;
-  slot_flags_t           slot_free;
+  // Slot status as registered in the data cycle, zero for ways not read
+  kac_flow_pair_status_t       status_q;
+  slot_flags_t                 slot_valid;
+  slot_flags_t                 slot_clean;
+  slot_flags_t                 slot_bad;
+  slot_flags_t                 slot_free;
 
   // Slot search of the modify cycle
-  logic                  hit_found;
-  logic                  hit_way;
-  kac_flow_slot_idx_t    hit_slot;
-  free_counts_t          free_count;
-  logic                  insert_room;
-  logic                  insert_way;
-  kac_flow_slot_idx_t    insert_slot;
+  logic                        hit_found;
+  logic                        hit_way;
+  kac_flow_slot_idx_t          hit_slot;
+  free_counts_t                free_count;
+  logic                        insert_room;
+  logic                        insert_way;
+  kac_flow_slot_idx_t          insert_slot;
+
+  // Slots of the accessed bucket against the path
+  slot_mask_t                  on_path;
+  slot_mask_t                  open;
+  logic                        open_found;
+  kac_flow_slot_idx_t          open_slot;
+  slot_mask_t                  candidates;
+  kac_flow_slot_idx_t          step_start;
+  kac_flow_slot_idx_t          dest_slot;
+  kac_flow_slot_idx_t          dest_slot_q;
 
   // New words
-  slot_plans_t           plan;
-  slot_ages_t            plan_age;
-  slot_plans_t           plan_q;
-  slot_ages_t            plan_age_q;
-  pair_words_t           new_word;
-  logic                  select_way;
-  kac_flow_slot_idx_t    select_slot;
-  kac_flow_slot_t        selected;
-  logic                  source_valid;
-  logic                  source_clean;
-  slot_flags_t           drop;
-  slot_flags_t           scrub;
-  event_count_t          drop_count;
-  event_count_t          scrub_count;
-  event_count_t          evict_count;
-  logic                  scrub_found;
-  kac_flow_pos_t         scrub_pos;
-
-  // Victim pick
-  logic                  pick;
-  slot_mask_t            on_path;
-  logic                  pick_free;
-  kac_flow_slot_idx_t    free_slot;
-  logic                  victim_found;
-  kac_flow_slot_idx_t    victim_slot;
-  kac_table_t            victim_table;
-  kac_key_t              victim_key;
-  kac_flow_pos_t         pick_pos;
+  slot_plans_t                 plan;
+  slot_ages_t                  plan_age;
+  slot_sources_t               source;
+  slot_sources_t               source_q;
+  pair_words_t                 new_word;
+  kac_flow_slot_t              moved;
+  kac_flow_slot_t              sealed;
+  logic                        source_valid;
+  slot_flags_t                 drop;
+  slot_flags_t                 scrub;
+  event_count_t                drop_count;
+  event_count_t                scrub_count;
+  event_count_t                evict_count;
+  logic                        scrub_found;
+  kac_flow_pos_t               scrub_pos;
 
   // Command evaluation
-  logic                  modify;
-  logic                  command_modify;
-  logic                  flushing;
-  logic                  finish;
-  kac_flow_outcome_e     outcome;
-  kac_flow_pos_t         result_pos;
-  logic                  start_search;
-  logic                  path_push;
-  logic                  path_complete;
-  logic                  inserted;
-  logic                  deleted;
-  logic                  failed;
-  logic                  bad_met;
+  logic                        modify;
+  logic                        command_modify;
+  logic                        flushing;
+  logic                        finish;
+  kac_flow_outcome_e           outcome;
+  kac_flow_pos_t               result_pos;
+  logic                        result_clean;
+  logic                        step_begin;
+  logic                        next_hash;
+  logic                        path_push;
+  logic                        path_complete;
+  logic                        inserted;
+  logic                        deleted;
+  logic                        failed;
+  logic                        bad_met;
 
   // Results
-  kac_flow_occ_t         occupancy_q;
-  kac_flow_upd_count_t   count_q;
-  logic                  scrub_valid_q;
-  kac_flow_pos_t         scrub_pos_q;
-  logic                  cmd_done_q;
-  kac_flow_outcome_e     outcome_q;
-  logic                  bad_q;
-  moves_t                moves_q;
-  kac_flow_pos_t         pos_q;
-  logic                  slot_clean_q;
+  kac_flow_occ_t               occupancy_q;
+  kac_flow_upd_count_t         count_q;
+  logic                        scrub_valid_q;
+  kac_flow_pos_t               scrub_pos_q;
+  logic                        cmd_done_q;
+  kac_flow_outcome_e           outcome_q;
+  logic                        bad_q;
+  moves_t                      moves_q;
+  kac_flow_pos_t               pos_q;
+  logic                        slot_clean_q;
 
   // Choose the next access where one may start. A refresh goes first, except that after a
   // refresh any waiting command or step goes next.
   assign decide = (state_q == StIdle) || (state_q == StHash)
-      || (state_q == StWrite && !pick_pending_q);
+      || (state_q == StWrite && !hash_pending_q);
   assign other_work = command_active_q || cmd_valid_i || step_req_i;
   assign refresh_go = decide && refresh_valid_i && !(last_refresh_q && other_work);
   assign command_go = decide && !refresh_go && command_active_q;
@@ -306,9 +374,10 @@ module kac_flow_upd
   // Form the running command's next access. The hash state decides in the cycle that registers
   // the CRC, so it takes the bucket pair straight from the CRC.
   assign command_pair = (state_q == StHash) ? crc_pair : hash_q;
-  assign move_source = path_q[move_q-path_idx_t'(1)];
-  assign move_dest = path_q[move_q];
-  assign chain_held = command_active_q && (phase_q == PhaseMove) && (move_q < len_q);
+  assign move_source = path_q[(move_q=='0)?'0 : move_q-path_idx_t'(1)];
+  assign move_dest = (move_q == len_q) ?
+      '{way: dest_way_q, bucket: dest_bucket_q, slot: '0}
+      : path_q[move_q];
 
   always_comb begin
     command_access = '0;
@@ -322,13 +391,21 @@ module kac_flow_upd
     unique case (phase_q)
       PhaseFirst: begin
         unique case (code_q)
-          CmdInsert, CmdDelete: ;
+          CmdInsert: begin
+            command_access.capture = 1'b1;
+            command_access.way = 1'b0;
+          end
+          CmdDelete: ;
           CmdSearch: begin
             command_access.lock = 1'b0;
+            command_access.capture = 1'b1;
+            command_access.read_ways = way_mask(1'b0);
             command_access.write_ways = '0;
+            command_access.way = 1'b0;
           end
           CmdRead: begin
             command_access.lock = 1'b0;
+            command_access.capture = 1'b1;
             command_access.read_ways = way_mask(cmd_pos_q.way);
             command_access.write_ways = '0;
             command_access.bucket = {cmd_pos_q.bucket, cmd_pos_q.bucket};
@@ -343,10 +420,26 @@ module kac_flow_upd
           end
         endcase
       end
-      PhaseSearch: begin
+      PhaseSecond: begin
+        // Read the way-1 bucket of SEARCH, keeping a way-0 hit in the buffer
         command_access.lock = 1'b0;
+        command_access.capture = !found_q;
+        command_access.read_ways = way_mask(1'b1);
+        command_access.write_ways = '0;
+        command_access.way = 1'b1;
+      end
+      PhaseLook: begin
+        command_access.lock = 1'b0;
+        command_access.read_ways = way_mask(!search_way_q);
+        command_access.write_ways = '0;
+        command_access.way = !search_way_q;
+      end
+      PhaseReread: begin
+        command_access.lock = 1'b0;
+        command_access.capture = 1'b1;
         command_access.read_ways = way_mask(search_way_q);
         command_access.write_ways = '0;
+        command_access.bucket = {search_bucket_q, search_bucket_q};
         command_access.way = search_way_q;
       end
       default: begin
@@ -378,12 +471,45 @@ module kac_flow_upd
   // Mask the command key with its table's key type
   assign take_key = flow_mask_key(cmd_i.key, cfg_i[cmd_i.table_id].key_type);
 
-  // Hash the command key or the victim
+  // Select the way whose word the buffer takes, or whose slot a move copies. Sharing this one
+  // way select keeps a second 1,400-bit multiplexer out of the write data.
+  assign read_way = (phase_q == PhaseMove && acc_q.op == OpCommand) ? !acc_q.way : acc_q.way;
+  assign read_word = ({$bits(
+      kac_flow_word_t
+  ) {!read_way}} & rdata_i[0]) | ({$bits(
+      kac_flow_word_t
+  ) {read_way}} & rdata_i[1]);
+
+  // Load the buffer in the data cycle, the only cycle in which an unlocked read's data is sure
+  assign buffer_load = (state_q == StData) && acc_q.capture;
+
+  kac_clkgate u_buffer_gate (
+      .clk_i(clk_i),
+      .en_i (buffer_load),
+      .clk_o(buffer_clk)
+  );
+
+  always_ff @(posedge buffer_clk) begin
+    buffer_q <= read_word;
+  end
+
+  // Share one slot select between the candidate hash and the slot that SEARCH or READ returns
+  assign buffer_select = command_active_q ? cand_slot_q : pos_q.slot;
+  assign selected = pick_slot(buffer_q, FlowSlots'(1) << buffer_select);
+
+  // Hash the command key, or a candidate as stored
+  assign hash_key = phase_q == PhaseFirst;
+  assign msg = ({FlowMsgW{hash_key}} & flow_message(
+      key_q.table_id, key_q.key
+  )) | ({FlowMsgW{!hash_key}} & flow_message(
+      selected.body.table_id, selected.body.key
+  ));
+
   kac_crc32 #(
       .MsgBytes(FlowMsgBytes),
       .OutMask (LowMask | HighMask)
   ) u_crc (
-      .msg_i(msg_q),
+      .msg_i(msg),
       .crc_o(crc)
   );
 
@@ -435,11 +561,54 @@ module kac_flow_upd
     end
   end
 
+  // Mark the slots of the accessed bucket that still hold a victim of the running INSERT. The
+  // moves overwrite the path from its end, so during the moves only the entries up to the one
+  // that the next move overwrites are still held.
+  always_comb begin
+    on_path = '0;
+    for (int unsigned entry = 0; entry < PathDepth; entry++) begin
+      if (command_active_q && (path_idx_t'(entry) < len_q)
+          && (phase_q != PhaseMove || path_idx_t'(entry) <= move_q)
+          && (path_q[entry].way == acc_q.way)
+          && (path_q[entry].bucket == acc_q.bucket[acc_q.way])) begin
+        on_path[path_q[entry].slot] = 1'b1;
+      end
+    end
+  end
+
+  // Find the free slots of the accessed bucket and the candidates of a new step
+  always_comb begin
+    open_found = 1'b0;
+    open_slot  = '0;
+    for (int unsigned slot = 0; slot < FlowSlots; slot++) begin
+      open[slot] = !slot_valid[acc_q.way][slot] && !on_path[slot];
+      candidates[slot] = slot_clean[acc_q.way][slot] && !on_path[slot];
+    end
+    for (int slot = FlowSlots - 1; slot >= 0; slot--) begin
+      if (open[slot]) begin
+        open_found = 1'b1;
+        open_slot  = kac_flow_slot_idx_t'(slot);
+      end
+    end
+  end
+
+  assign step_start = lfsr_q[FlowSlotIdxW-1:0];
+
+  // Issue a lookahead from its hash cycle, or straight from cycle M of the one before when no
+  // refresh waits. The candidate of the second case was hashed in the data cycle before.
+  assign look_direct = command_modify && phase_q == PhaseLook && next_hash && !refresh_valid_i;
+  assign look_issue = (state_q == StHash && command_active_q && phase_q == PhaseLook)
+      || look_direct;
+  assign hash_ahead = state_q == StData && acc_q.op == OpCommand && phase_q == PhaseLook;
+
   assign new_body.static_flow = static_q;
   assign new_body.table_id = key_q.table_id;
   assign new_body.action = action_q;
   assign new_body.flow_id = flow_id_q;
   assign new_body.key = key_q.key;
+
+  // Take the lowest open slot for the last victim, as read by its move
+  assign dest_slot = (move_q == len_q) ? open_slot : acc_q.slot;
 
   // Plan each slot of the access in the modify cycle
   always_comb begin
@@ -451,14 +620,14 @@ module kac_flow_upd
     plan_age = '0;
     unique case (acc_q.op)
       OpRefresh: begin
-        plan[acc_q.way][acc_q.slot] = SlotAge;
-
-        // Leave the old slot of a victim that has been copied as it is, bad or not, because the
-        // next move overwrites it. Scrubbing it here would count its flow out twice, once now
-        // and once when its copy is scrubbed.
-        if (chain_held && acc_q.way == move_dest.way
-            && acc_q.bucket[acc_q.way] == move_dest.bucket) begin
-          plan[move_dest.way][move_dest.slot] = SlotHold;
+        // Leave the victims of a running INSERT as read, bad or not, so that each is moved
+        for (int unsigned slot = 0; slot < FlowSlots; slot++) begin
+          if (on_path[slot]) begin
+            plan[acc_q.way][slot] = SlotHold;
+          end
+        end
+        if (!on_path[acc_q.slot] || slot_clean[acc_q.way][acc_q.slot]) begin
+          plan[acc_q.way][acc_q.slot] = SlotAge;
         end
       end
       OpStep: begin
@@ -471,13 +640,18 @@ module kac_flow_upd
       end
       default: begin
         if (phase_q == PhaseMove) begin
-          plan[acc_q.way][acc_q.slot] = (move_q != '0) ? SlotMove : SlotPlace;
+          for (int unsigned slot = 0; slot < FlowSlots; slot++) begin
+            if (on_path[slot]) begin
+              plan[acc_q.way][slot] = SlotHold;
+            end
+          end
+          plan[acc_q.way][dest_slot] = (move_q != '0) ? SlotMove : SlotPlace;
         end else if (phase_q == PhaseFirst) begin
           unique case (code_q)
             CmdInsert: begin
               if (hit_found) begin
                 plan[hit_way][hit_slot] = SlotNew;
-                plan_age[hit_way][hit_slot] = word_q[hit_way][hit_slot].age;
+                plan_age[hit_way][hit_slot] = rdata_i[hit_way][hit_slot].age;
               end else if (insert_room) begin
                 plan[insert_way][insert_slot] = SlotNew;
               end
@@ -493,7 +667,7 @@ module kac_flow_upd
             CmdFlushTable: begin
               for (int unsigned way = 0; way < FlowWays; way++) begin
                 for (int unsigned slot = 0; slot < FlowSlots; slot++) begin
-                  if (word_q[way][slot].body.table_id == key_q.table_id) begin
+                  if (rdata_i[way][slot].body.table_id == key_q.table_id) begin
                     plan[way][slot] = SlotClear;
                   end
                 end
@@ -509,18 +683,9 @@ module kac_flow_upd
     endcase
   end
 
-  // Select one slot of the words read, a move's victim from the other way in the write cycle and
-  // else the slot that SEARCH or READ returns. Both selects are registers, which keeps the
-  // victim pick out of the write data path.
-  assign select_way = (state_q == StWrite) ? !acc_q.way : pos_q.way;
-  assign select_slot = (state_q == StWrite) ? acc_q.source_slot : pos_q.slot;
-
-  assign selected = word_q[select_way][select_slot];
-  assign source_valid = slot_valid[!acc_q.way][acc_q.source_slot];
-  assign source_clean = slot_clean[!acc_q.way][acc_q.source_slot];
-
-  // Find the slots that the write clears. Bad slots are cleared by every write, except the slot
-  // that a move or the new flow of a chain takes over, whose old flow has already been copied.
+  // Find the slots that the write clears. Bad slots are cleared by every write, except the
+  // victims still on the path and the slot that a move or the new flow takes over, whose old
+  // flow has already been copied.
   always_comb begin
     for (int unsigned way = 0; way < FlowWays; way++) begin
       for (int unsigned slot = 0; slot < FlowSlots; slot++) begin
@@ -534,42 +699,74 @@ module kac_flow_upd
     end
   end
 
-  // Keep the plan for the write. It resets to clearing every slot, which gives the zero words
-  // of the init sweep.
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      plan_q     <= clear_all();
-      plan_age_q <= '0;
-    end else if (modify) begin
-      plan_q     <= plan;
-      plan_age_q <= plan_age;
-    end
-  end
+  // Turn the plan into the sources of each slot. A victim is held from the step that takes it,
+  // but a candidate can turn bad and be scrubbed by a refresh before its step ends, and is then
+  // taken as an empty slot. Its move writes the receiving slot empty rather than turn the zeros
+  // into a valid flow.
+  assign source_valid = slot_valid[!acc_q.way][acc_q.source_slot];
 
-  // Form the words in the write cycle from the words as read. A victim that a refresh scrubbed
-  // after the search is gone, so its destination is written empty.
+
   always_comb begin
     for (int unsigned way = 0; way < FlowWays; way++) begin
       for (int unsigned slot = 0; slot < FlowSlots; slot++) begin
-        kac_flow_slot_t stored;
-        kac_flow_slot_t kept;
-
-        stored = word_q[way][slot];
-        kept = stored;
-        kept.valid = '1;
-
-        unique case (plan_q[way][slot])
-          SlotClear: new_word[way][slot] = '0;
+        source[way][slot] = '0;
+        unique case (plan[way][slot])
+          SlotClear: ;
           SlotAge: begin
-            new_word[way][slot] = slot_clean[way][slot] ?
-                flow_set_age(stored, plan_age_q[way][slot]) : '0;
+            source[way][slot].from_read = slot_clean[way][slot];
+            source[way][slot].age = slot_clean[way][slot] ? plan_age[way][slot] : '0;
           end
-          SlotNew:   new_word[way][slot] = flow_seal(new_body, plan_age_q[way][slot]);
-          SlotMove:  new_word[way][slot] = source_valid ? flow_set_age(selected, '0) : '0;
-          SlotPlace: new_word[way][slot] = flow_seal(new_body, '0);
-          SlotHold:  new_word[way][slot] = kept;
-          default:   new_word[way][slot] = slot_clean[way][slot] ? kept : '0;
+          SlotNew: begin
+            source[way][slot].from_new = 1'b1;
+            source[way][slot].age = plan_age[way][slot];
+          end
+          SlotMove:  source[way][slot].from_move = source_valid;
+          SlotPlace: source[way][slot].from_new = 1'b1;
+          SlotHold: begin
+            source[way][slot].from_read = slot_valid[way][slot];
+            source[way][slot].age_read  = slot_valid[way][slot];
+          end
+          default: begin
+            source[way][slot].from_read = slot_clean[way][slot];
+            source[way][slot].age_read  = slot_clean[way][slot];
+          end
         endcase
+      end
+    end
+  end
+
+  // Keep the sources for the write. They reset to no source, which gives the zero words of
+  // the init sweep.
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      source_q <= '0;
+    end else if (modify) begin
+      source_q <= source;
+    end
+  end
+
+  // Form the words in the write cycle straight from the read data, which the lock holds from
+  // the data cycle to the write
+  assign moved  = pick_slot(read_word, FlowSlots'(1) << acc_q.source_slot);
+
+  assign sealed = flow_seal(new_body, '0);
+
+  always_comb begin
+    for (int unsigned way = 0; way < FlowWays; way++) begin
+      for (int unsigned slot = 0; slot < FlowSlots; slot++) begin
+        slot_source_t   use_source;
+        kac_flow_slot_t stored;
+        kac_flow_slot_t word_slot;
+
+        use_source = source_q[way][slot];
+        stored = rdata_i[way][slot];
+        word_slot = (slot_fill(use_source.from_read) & stored) |
+            (slot_fill(use_source.from_new) & sealed) | (slot_fill(use_source.from_move) & moved);
+        word_slot.valid = {FlowValidCopies{use_source.from_read || use_source.from_new
+            || use_source.from_move}};
+        word_slot.age = use_source.age_read ? stored.age : use_source.age;
+        word_slot.age_parity = use_source.age_read ? stored.age_parity : ^use_source.age;
+        new_word[way][slot] = word_slot;
       end
     end
   end
@@ -599,122 +796,112 @@ module kac_flow_upd
     end
   end
 
-  // Pick from the way-0 bucket after the first read-modify-write, then from each search read
-  assign pick = (state_q == StPick) || (command_modify && phase_q == PhaseSearch);
-  assign search_bucket = hash_q[search_way_q];
-
-  // Mark the slots of the current bucket that are already on the path
-  always_comb begin
-    on_path = '0;
-    for (int unsigned entry = 0; entry < FlowKickMax; entry++) begin
-      if ((path_idx_t'(entry) < len_q) && (path_q[entry].way == search_way_q)
-          && (path_q[entry].bucket == search_bucket)) begin
-        on_path[path_q[entry].slot] = 1'b1;
-      end
-    end
-  end
-
-  // Take the lowest empty slot, or else the first clean victim off the path from the LFSR slot.
-  // An empty slot on the path is skipped, because it held a victim that went bad and was
-  // scrubbed by a refresh, and the chain still has to move through it.
-  always_comb begin
-    pick_free    = 1'b0;
-    free_slot    = '0;
-    victim_found = 1'b0;
-    victim_slot  = '0;
-    for (int slot = FlowSlots - 1; slot >= 0; slot--) begin
-      if (!slot_valid[search_way_q][slot] && !on_path[slot]) begin
-        pick_free = 1'b1;
-        free_slot = kac_flow_slot_idx_t'(slot);
-      end
-    end
-    for (int unsigned offset = 0; offset < FlowSlots; offset++) begin
-      kac_flow_slot_idx_t slot;
-      slot = lfsr_q[FlowSlotIdxW-1:0] + kac_flow_slot_idx_t'(offset);
-      if (!victim_found && slot_clean[search_way_q][slot] && !on_path[slot]) begin
-        victim_found = 1'b1;
-        victim_slot  = slot;
-      end
-    end
-  end
-
-  assign victim_table = word_q[search_way_q][victim_slot].body.table_id;
-  assign victim_key = word_q[search_way_q][victim_slot].body.key;
-
-  assign pick_pos = '{
-          way: search_way_q,
-          bucket: search_bucket,
-          slot: pick_free ? free_slot : victim_slot
-      };
-
   assign modify = state_q == StModify;
   assign command_modify = modify && (acc_q.op == OpCommand);
   assign flushing = (phase_q == PhaseFirst)
       && ((code_q == CmdFlushTable) || (code_q == CmdFlushAll));
 
-  // Decide the command's outcome
+  // Decide the command's outcome and the search's next step
   always_comb begin
     finish        = 1'b0;
     outcome       = OutDone;
     result_pos    = '{way: acc_q.way, bucket: acc_q.bucket[acc_q.way], slot: acc_q.slot};
-    start_search  = 1'b0;
+    result_clean  = slot_clean[acc_q.way][acc_q.slot];
+    step_begin    = 1'b0;
+    next_hash     = 1'b0;
     path_push     = 1'b0;
     path_complete = 1'b0;
     inserted      = 1'b0;
     deleted       = 1'b0;
     failed        = 1'b0;
 
-    if (command_modify && phase_q == PhaseFirst) begin
-      unique case (code_q)
-        CmdInsert: begin
-          if (hit_found) begin
-            finish     = 1'b1;
-            outcome    = OutUpdated;
-            result_pos = '{way: hit_way, bucket: acc_q.bucket[hit_way], slot: hit_slot};
-          end else if (insert_room) begin
-            finish     = 1'b1;
-            outcome    = OutInserted;
-            inserted   = 1'b1;
-            result_pos = '{way: insert_way, bucket: acc_q.bucket[insert_way], slot: insert_slot};
+    if (command_modify) begin
+      unique case (phase_q)
+        PhaseFirst: begin
+          unique case (code_q)
+            CmdInsert: begin
+              if (hit_found) begin
+                finish     = 1'b1;
+                outcome    = OutUpdated;
+                result_pos = '{way: hit_way, bucket: acc_q.bucket[hit_way], slot: hit_slot};
+              end else if (insert_room) begin
+                finish = 1'b1;
+                outcome = OutInserted;
+                inserted = 1'b1;
+                result_pos = '{
+                    way: insert_way,
+                    bucket: acc_q.bucket[insert_way],
+                    slot: insert_slot
+                };
+              end else begin
+                step_begin = 1'b1;
+              end
+            end
+            CmdDelete: begin
+              finish     = 1'b1;
+              outcome    = OutNotFound;
+              result_pos = '{way: hit_way, bucket: acc_q.bucket[hit_way], slot: hit_slot};
+              if (hit_found) begin
+                outcome = OutDeleted;
+                deleted = 1'b1;
+              end
+            end
+            CmdSearch: ;
+            CmdFlushTable, CmdFlushAll: begin
+              finish = flush_q == LastBucket;
+            end
+            default: begin
+              finish = 1'b1;
+            end
+          endcase
+        end
+        PhaseSecond: begin
+          finish       = 1'b1;
+          outcome      = OutNotFound;
+          result_clean = 1'b1;
+          if (found_q) begin
+            outcome    = OutFound;
+            result_pos = '{way: 1'b0, bucket: hash_q[0], slot: found_slot_q};
+          end else if (hit_found) begin
+            outcome    = OutFound;
+            result_pos = '{way: 1'b1, bucket: acc_q.bucket[1], slot: hit_slot};
+          end
+        end
+        PhaseLook: begin
+          if (open_found) begin
+            path_complete = 1'b1;
+          end else if (cand_q != '0) begin
+            next_hash = 1'b1;
+          end else if (len_q + path_idx_t'(1) < path_idx_t'(kick_q)) begin
+            path_push = 1'b1;
           end else begin
-            start_search = 1'b1;
+            finish  = 1'b1;
+            outcome = OutFull;
+            failed  = 1'b1;
           end
         end
-        CmdDelete, CmdSearch: begin
-          finish     = 1'b1;
-          outcome    = OutNotFound;
-          result_pos = '{way: hit_way, bucket: acc_q.bucket[hit_way], slot: hit_slot};
-          if (hit_found) begin
-            outcome = (code_q == CmdDelete) ? OutDeleted : OutFound;
-            deleted = code_q == CmdDelete;
-          end
-        end
-        CmdFlushTable, CmdFlushAll: begin
-          finish = flush_q == LastBucket;
+        PhaseReread: begin
+          step_begin = 1'b1;
         end
         default: begin
-          finish = 1'b1;
+          // Place the new flow last, in the first victim's slot
+          if (move_q == '0) begin
+            finish   = 1'b1;
+            outcome  = OutInserted;
+            inserted = 1'b1;
+          end
         end
       endcase
-    end
 
-    // Place the new flow last, in the first victim's slot
-    if (command_modify && phase_q == PhaseMove && move_q == '0) begin
-      finish   = 1'b1;
-      outcome  = OutInserted;
-      inserted = 1'b1;
-    end
-
-    // End the search at a free slot, at the kick bound, or where no victim is left
-    if (pick) begin
-      if (pick_free) begin
-        path_complete = 1'b1;
-      end else if ((len_q < kick_q) && victim_found) begin
-        path_push = 1'b1;
-      end else begin
-        finish  = 1'b1;
-        outcome = OutFull;
-        failed  = 1'b1;
+      // Begin a step at its bucket as read, or end the search where no candidate is left
+      if (step_begin) begin
+        if (candidates != '0) begin
+          next_hash = 1'b1;
+        end else begin
+          finish  = 1'b1;
+          outcome = OutFull;
+          failed  = 1'b1;
+        end
       end
     end
   end
@@ -724,7 +911,7 @@ module kac_flow_upd
     bad_met = 1'b0;
     for (int unsigned way = 0; way < FlowWays; way++) begin
       for (int unsigned slot = 0; slot < FlowSlots; slot++) begin
-        if (acc_q.read_ways[way] && slot_bad[way][slot]) begin
+        if (slot_bad[way][slot]) begin
           bad_met = 1'b1;
         end
       end
@@ -753,18 +940,19 @@ module kac_flow_upd
       StModify: begin
         if (acc_q.lock) begin
           state_d = StWrite;
-        end else if (path_push) begin
+        end else if (look_direct) begin
+          state_d = StRead;
+        end else if (next_hash) begin
           state_d = StHash;
         end else begin
           state_d = StIdle;
         end
       end
       StWrite: begin
-        if (pick_pending_q) begin
-          state_d = StPick;
+        if (hash_pending_q) begin
+          state_d = StHash;
         end
       end
-      StPick:  state_d = path_push ? StHash : StIdle;
       default: ;
     endcase
 
@@ -784,6 +972,7 @@ module kac_flow_upd
       state_q          <= StReset;
       acc_q            <= '0;
       last_refresh_q   <= 1'b0;
+      hash_pending_q   <= 1'b0;
       lfsr_q           <= LfsrSeed;
       init_q           <= '0;
       init_done_q      <= 1'b0;
@@ -792,10 +981,21 @@ module kac_flow_upd
       code_q           <= CmdNone;
       kick_q           <= '0;
       flush_q          <= '0;
+      found_q          <= 1'b0;
       len_q            <= '0;
       move_q           <= '0;
       search_way_q     <= 1'b0;
-      pick_pending_q   <= 1'b0;
+      search_bucket_q  <= '0;
+      dest_way_q       <= 1'b0;
+      dest_bucket_q    <= '0;
+      cand_q           <= '0;
+      start_q          <= '0;
+      cand_slot_q      <= '0;
+      look_slot_q      <= '0;
+      first_slot_q     <= '0;
+      first_bucket_q   <= '0;
+      cand_rank_q      <= '0;
+      first_hash_q     <= 1'b0;
       occupancy_q      <= '0;
       count_q          <= '0;
       scrub_valid_q    <= 1'b0;
@@ -818,6 +1018,9 @@ module kac_flow_upd
       if (access_go) begin
         acc_q <= next_access;
         last_refresh_q <= refresh_go;
+      end else if (look_direct) begin
+        acc_q <= command_access;
+        last_refresh_q <= 1'b0;
       end
 
       // Take a command
@@ -827,6 +1030,7 @@ module kac_flow_upd
         code_q           <= cmd_i.code;
         kick_q           <= kick_bound_i;
         flush_q          <= '0;
+        found_q          <= 1'b0;
         len_q            <= '0;
         bad_q            <= 1'b0;
       end
@@ -838,24 +1042,65 @@ module kac_flow_upd
       if (command_modify && flushing) begin
         flush_q <= flush_q + kac_flow_bucket_t'(1);
       end
+      if (command_modify && phase_q == PhaseFirst && code_q == CmdSearch) begin
+        found_q <= hit_found;
+        phase_q <= PhaseSecond;
+      end
       if (command_modify && phase_q == PhaseMove) begin
         move_q <= move_q - path_idx_t'(1);
       end
-      if (start_search) begin
-        pick_pending_q <= 1'b1;
-        search_way_q   <= 1'b0;
+      if (state_q == StWrite) begin
+        hash_pending_q <= 1'b0;
       end
-      if (state_q == StPick) begin
-        pick_pending_q <= 1'b0;
+
+      // Draw the candidate order of a new step from the bucket as read
+      if (step_begin) begin
+        search_way_q <= acc_q.way;
+        if (phase_q == PhaseFirst) begin
+          search_bucket_q <= acc_q.bucket[0];
+        end
+        start_q        <= step_start;
+        cand_q         <= candidates;
+        cand_rank_q    <= '0;
+        first_hash_q   <= 1'b1;
+        phase_q        <= PhaseLook;
+        hash_pending_q <= acc_q.lock && next_hash;
       end
+
+      // Take the first candidate of a step, and move on to the next one as each lookahead is
+      // issued, so that the next candidate is hashed while the lookahead reads
+      if (step_begin && next_hash) begin
+        cand_slot_q <= rotated_first(candidates, step_start);
+      end
+      if (look_issue) begin
+        cand_q[cand_slot_q] <= 1'b0;
+        cand_slot_q <= rotated_first(cand_q & ~(FlowSlots'(1) << cand_slot_q), start_q);
+        look_slot_q <= cand_slot_q;
+        first_hash_q <= 1'b0;
+        if (first_hash_q) begin
+          first_slot_q   <= cand_slot_q;
+          first_bucket_q <= crc_pair[!search_way_q];
+        end
+      end
+      if (command_modify && phase_q == PhaseLook) begin
+        cand_rank_q <= cand_rank_q + 2'd1;
+      end
+
+      // Make the first candidate the victim and read its other bucket again
       if (path_push) begin
-        len_q        <= len_q + path_idx_t'(1);
-        search_way_q <= !search_way_q;
-        phase_q      <= PhaseSearch;
+        len_q           <= len_q + path_idx_t'(1);
+        search_way_q    <= !search_way_q;
+        search_bucket_q <= first_bucket_q;
+        phase_q         <= PhaseReread;
       end
+
+      // Complete the path with this candidate as the last victim
       if (path_complete) begin
-        move_q  <= len_q;
-        phase_q <= PhaseMove;
+        len_q         <= len_q + path_idx_t'(1);
+        move_q        <= len_q + path_idx_t'(1);
+        dest_way_q    <= acc_q.way;
+        dest_bucket_q <= acc_q.bucket[acc_q.way];
+        phase_q       <= PhaseMove;
       end
 
       // Finish the command
@@ -864,7 +1109,7 @@ module kac_flow_upd
         command_active_q <= 1'b0;
         outcome_q        <= outcome;
         moves_q          <= (phase_q == PhaseMove) ? len_q : '0;
-        slot_clean_q     <= slot_clean[result_pos.way][result_pos.slot];
+        slot_clean_q     <= result_clean;
       end
 
       // Count the occupancy and events of the write being made
@@ -882,39 +1127,45 @@ module kac_flow_upd
     end
   end
 
+  // Keep the operands and the masked key
+  kac_clkgate u_command_gate (
+      .clk_i(clk_i),
+      .en_i (take_go),
+      .clk_o(command_clk)
+  );
+
+  always_ff @(posedge command_clk) begin
+    static_q       <= cmd_i.static_flow;
+    action_q       <= cmd_i.action;
+    flow_id_q      <= cmd_i.flow_id;
+    cmd_pos_q      <= cmd_i.pos;
+    key_q.tag      <= '0;
+    key_q.table_id <= cmd_i.table_id;
+    key_q.key      <= take_key;
+  end
+
   always_ff @(posedge clk_i) begin
-    // Keep the operands and the masked key
-    if (take_go) begin
-      static_q       <= cmd_i.static_flow;
-      action_q       <= cmd_i.action;
-      flow_id_q      <= cmd_i.flow_id;
-      cmd_pos_q      <= cmd_i.pos;
-      key_q.tag      <= '0;
-      key_q.table_id <= cmd_i.table_id;
-      key_q.key      <= take_key;
-      msg_q          <= flow_message(cmd_i.table_id, take_key);
-    end
-
-    // Hash the victim as stored
-    if (path_push) begin
-      msg_q <= flow_message(victim_table, victim_key);
-    end
-
-    if (state_q == StHash) begin
+    if (state_q == StHash || hash_ahead) begin
       hash_q <= crc_pair;
     end
 
-    if (path_push || path_complete) begin
-      path_q[len_q] <= pick_pos;
+    if (path_push) begin
+      path_q[len_q] <= '{way: search_way_q, bucket: search_bucket_q, slot: first_slot_q};
+    end
+    if (path_complete) begin
+      path_q[len_q] <= '{way: search_way_q, bucket: search_bucket_q, slot: look_slot_q};
+    end
+    if (command_modify && phase_q == PhaseFirst && code_q == CmdSearch) begin
+      found_slot_q <= hit_slot;
+    end
+    if (command_modify && phase_q == PhaseMove) begin
+      dest_slot_q <= dest_slot;
     end
 
-    // Register the data cycle
+    // Register the slot status of the ways read
     if (state_q == StData) begin
-      status_q <= status_i;
       for (int unsigned way = 0; way < FlowWays; way++) begin
-        if (acc_q.read_ways[way]) begin
-          word_q[way] <= rdata_i[way];
-        end
+        status_q[way] <= acc_q.read_ways[way] ? status_i[way] : '0;
       end
     end
 
@@ -948,17 +1199,17 @@ module kac_flow_upd
   assign step_take_o = (state_q == StRead) && gnt_i && (acc_q.op == OpStep);
   assign step_eval_o = modify && (acc_q.op == OpStep);
 
-  // Pass the step's slots as registered in the data cycle
+  // Pass the step's slots as read, held by the lock
   always_comb begin
     for (int unsigned way = 0; way < FlowWays; way++) begin
       for (int unsigned slot = 0; slot < FlowSlots; slot++) begin
         step_slots_o[way][slot] = '{
             valid: status_q[way][slot].valid,
             clean: status_q[way][slot].clean,
-            static_flow: word_q[way][slot].body.static_flow,
-            age: word_q[way][slot].age,
-            table_id: word_q[way][slot].body.table_id,
-            flow_id: word_q[way][slot].body.flow_id
+            static_flow: rdata_i[way][slot].body.static_flow,
+            age: rdata_i[way][slot].age,
+            table_id: rdata_i[way][slot].body.table_id,
+            flow_id: rdata_i[way][slot].body.flow_id
         };
       end
     end
@@ -996,31 +1247,37 @@ module kac_flow_upd
   localparam int unsigned RmwCycles = 5;
   localparam int unsigned RefreshCycles = 5;
 
-  logic          command_busy_q;
-  cycle_t        command_cycles_q;
-  cycle_t        flush_bound;
-  cycle_t        insert_bound;
-  cycle_t        command_bound;
-  logic          chain_move_q;
-  logic          chain_place_q;
-  path_flags_t   copied_q;
-  logic          request_waited_q;
-  kac_flow_pos_t write_target;
-  kac_flow_pos_t write_source;
-  logic          copy_first;
-  logic          victims_copied;
-  logic          path_unique;
-  logic          step_ops_ok;
+  logic                command_busy_q;
+  cycle_t              command_cycles_q;
+  cycle_t              flush_bound;
+  cycle_t              insert_bound;
+  cycle_t              command_bound;
+  logic                chain_move_q;
+  logic                chain_place_q;
+  path_flags_t         copied_q;
+  logic                request_waited_q;
+  kac_flow_pos_t       write_target;
+  kac_flow_pos_t       write_source;
+  logic                copy_first;
+  logic                victims_copied;
+  logic                path_unique;
+  logic                path_scrubbed;
+  logic                path_kept;
+  logic                source_clean;
+  logic                refresh_meets_bad_victim;
+  logic          [7:0] search_reads_q;
+  logic                step_ops_ok;
 
   // Longest command, from its take to its done pulse. Every access of the command may follow a
   // refresh, and every read request may wait one cycle for a lookup, so each access costs at
   // most RmwCycles plus RefreshCycles. A flush makes Buckets read-modify-writes. An INSERT makes
-  // its first read-modify-write (two more cycles for the first pick and hash), up to kick-bound
-  // search reads, and as many moves plus the new flow. With B buckets and kick bound K that is
-  // at most 10 B + 1 or 20 K + 23 cycles, whichever is larger.
+  // its first read-modify-write with a hash cycle before and after it, and then at most four
+  // lookahead reads and one read again per victim and one move per victim plus the new flow,
+  // which is six accesses per victim. With B buckets and kick bound K that is at most
+  // 10 B + 1 or 60 K + 12 cycles, whichever is larger.
   assign flush_bound = 1 + Buckets * (RefreshCycles + RmwCycles);
-  assign insert_bound = 1 + (RefreshCycles + RmwCycles + 2)
-      + 32'(kick_q) * 2 * (RefreshCycles + RmwCycles) + (RefreshCycles + RmwCycles);
+  assign insert_bound = 1 + (RefreshCycles + RmwCycles) + 1
+      + 32'(kick_q) * 6 * (RefreshCycles + RmwCycles);
   assign command_bound = (flush_bound > insert_bound) ? flush_bound : insert_bound;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -1031,6 +1288,7 @@ module kac_flow_upd
       chain_place_q    <= 1'b0;
       copied_q         <= '0;
       request_waited_q <= 1'b0;
+      search_reads_q   <= '0;
     end else begin
       if (take_go) begin
         command_busy_q   <= 1'b1;
@@ -1055,10 +1313,18 @@ module kac_flow_upd
       end
 
       request_waited_q <= (state_q == StRead) && !gnt_i;
+
+      // Count the bucket words that the search reads
+      if (take_go) begin
+        search_reads_q <= '0;
+      end else if (state_q == StRead && gnt_i && acc_q.op == OpCommand && !acc_q.lock
+                   && (phase_q == PhaseLook || phase_q == PhaseReread)) begin
+        search_reads_q <= search_reads_q + 8'd1;
+      end
     end
   end
 
-  assign write_target = '{way: acc_q.way, bucket: acc_q.bucket[acc_q.way], slot: acc_q.slot};
+  assign write_target = '{way: acc_q.way, bucket: acc_q.bucket[acc_q.way], slot: dest_slot_q};
   assign write_source = '{
           way: !acc_q.way,
           bucket: acc_q.bucket[!acc_q.way],
@@ -1080,14 +1346,47 @@ module kac_flow_upd
           victims_copied = 1'b0;
         end
         for (int unsigned other = entry + 1; other < PathDepth; other++) begin
-          if ((path_idx_t'(other) < len_q || (path_idx_t'(other) == len_q && phase_q == PhaseMove))
-              && path_q[entry] == path_q[other]) begin
+          if (path_idx_t'(other) < len_q && path_q[entry] == path_q[other]) begin
             path_unique = 1'b0;
           end
         end
       end
     end
   end
+
+  // Check that no write scrubs or changes a victim that is still on the path. In cycle M of a
+  // move the entry at move_q is the slot being taken over. By cycle W move_q has counted down,
+  // so the entries up to move_q are exactly those still held, for a move and a refresh alike.
+  always_comb begin
+    path_scrubbed = 1'b0;
+    path_kept     = 1'b1;
+    for (int unsigned entry = 0; entry < PathDepth; entry++) begin
+      kac_flow_pos_t victim;
+      logic          held;
+      victim = path_q[entry];
+      held = command_active_q && path_idx_t'(entry) < len_q
+          && (phase_q != PhaseMove || path_idx_t'(entry) <= move_q)
+          && acc_q.write_ways[victim.way] && acc_q.bucket[victim.way] == victim.bucket;
+      if (modify && held && !(acc_q.op == OpCommand && phase_q == PhaseMove
+                              && path_idx_t'(entry) == move_q)) begin
+        if (scrub[victim.way][victim.slot] || drop[victim.way][victim.slot]) begin
+          path_scrubbed = 1'b1;
+        end
+      end
+      if (state_q == StWrite && held && status_q[victim.way][victim.slot].valid) begin
+        if (new_word[victim.way][victim.slot].valid != '1
+            || new_word[victim.way][victim.slot].body != rdata_i[victim.way][victim.slot].body
+            || new_word[victim.way][victim.slot].parity
+            != rdata_i[victim.way][victim.slot].parity) begin
+          path_kept = 1'b0;
+        end
+      end
+    end
+  end
+
+  assign source_clean = slot_clean[!acc_q.way][acc_q.source_slot];
+  assign refresh_meets_bad_victim = modify && acc_q.op == OpRefresh
+      && (on_path & slot_bad[acc_q.way]) != '0;
 
   // Check that the age unit evicts only clean slots and scrubs exactly the bad ones
   always_comb begin
@@ -1108,7 +1407,9 @@ module kac_flow_upd
 
 `ifndef SYNTHESIS
   // Memory requests
-  `KAC_ASSERT_HANDSHAKE(upd_req, req_o.valid, gnt_i, req_o)
+  // The write data of a waiting read follows the read data and is not part of the request
+  `KAC_ASSERT_HANDSHAKE(upd_req, req_o.valid, gnt_i, {req_o.write, req_o.lock, req_o.way_en,
+                                                      req_o.bucket})
   `KAC_ASSERT(upd_gnt_requested, gnt_i |-> req_o.valid)
   `KAC_ASSERT(upd_way_enabled, req_o.valid |-> req_o.way_en != '0)
   `KAC_ASSERT(upd_write_granted, state_q == StWrite |-> gnt_i)
@@ -1116,6 +1417,8 @@ module kac_flow_upd
               req_o.valid && req_o.lock && gnt_i |-> ##3 req_o.valid && req_o.write && gnt_i)
   `KAC_ASSERT(upd_lock_ways, state_q == StWrite |-> (acc_q.write_ways & ~acc_q.read_ways) == '0)
   `KAC_ASSERT(upd_data_cycle, state_q == StData |-> data_i.update)
+  `KAC_ASSERT(upd_rmw_data_held,
+              (state_q == StModify || state_q == StWrite) && acc_q.lock |-> $stable(rdata_i))
 
   // Work order
   `KAC_ASSERT(upd_init_first, cmd_ready_o || refresh_pop_o || step_take_o |-> init_done_o)
@@ -1135,11 +1438,17 @@ module kac_flow_upd
   `KAC_ASSERT(upd_command_time, command_busy_q |-> command_cycles_q <= command_bound)
   `KAC_ASSERT(upd_path_bound, command_active_q |-> len_q <= kick_q)
   `KAC_ASSERT(upd_path_unique, path_unique)
-  `KAC_ASSERT(upd_victim_clean, path_push |-> slot_clean[search_way_q][victim_slot])
+  `KAC_ASSERT(upd_candidate_left, look_issue |-> cand_q[cand_slot_q])
+  `KAC_ASSERT(upd_step_candidate, step_begin && next_hash |-> candidates != '0)
+  `KAC_ASSERT(upd_dest_open,
+              command_modify && phase_q == PhaseMove && move_q == len_q |-> open_found)
   `KAC_ASSERT(
       upd_move_ways,
       command_go && phase_q == PhaseMove && move_q != '0 |-> move_source.way != move_dest.way)
   `KAC_ASSERT(upd_copy_first, copy_first)
+  `KAC_ASSERT(upd_path_not_scrubbed, !path_scrubbed)
+  `KAC_ASSERT(upd_path_kept, path_kept)
+  `KAC_ASSERT(upd_search_reads, command_active_q |-> 32'(search_reads_q) + 1 <= 5 * 32'(kick_q))
   `KAC_ASSERT(upd_chain_copied, cmd_done_o && cmd_status_o.moves != '0 |-> victims_copied)
 
   // Occupancy
@@ -1154,12 +1463,19 @@ module kac_flow_upd
   `KAC_ASSERT_KNOWN(upd_refresh_pop_known, refresh_pop_o)
   `KAC_ASSERT_KNOWN(upd_step_take_known, step_take_o)
 
-  `KAC_COVER(upd_refresh_in_search, refresh_pop_o && command_active_q && phase_q == PhaseSearch)
+  `KAC_COVER(upd_refresh_in_search,
+             refresh_pop_o && command_active_q && (phase_q == PhaseLook || phase_q == PhaseReread))
   `KAC_COVER(upd_refresh_in_chain, refresh_pop_o && command_active_q && phase_q == PhaseMove)
-  `KAC_COVER(upd_full_at_bound, failed && len_q == kick_q)
-  `KAC_COVER(upd_full_no_victim, failed && len_q < kick_q)
-  `KAC_COVER(upd_chain_at_bound, path_complete && len_q == kick_q)
+  `KAC_COVER(upd_refresh_holds_bad_victim, refresh_meets_bad_victim)
+  `KAC_COVER(upd_full_at_bound, failed && phase_q == PhaseLook)
+  `KAC_COVER(upd_full_no_victim, failed && step_begin)
+  `KAC_COVER(upd_chain_at_bound, path_complete && len_q + path_idx_t'(1) == path_idx_t'(kick_q))
+  `KAC_COVER(upd_lookahead_direct, look_direct)
+  `KAC_COVER(upd_path_by_second, path_complete && cand_rank_q == 2'd1)
+  `KAC_COVER(upd_path_by_third, path_complete && cand_rank_q == 2'd2)
+  `KAC_COVER(upd_path_by_fourth, path_complete && cand_rank_q == 2'd3)
   `KAC_COVER(upd_insert_over_bad, inserted && scrub_found && phase_q == PhaseFirst)
+  `KAC_COVER(upd_move_gone_victim, chain_move_q && state_q == StWrite && !source_valid)
   `KAC_COVER(upd_move_bad_victim,
              chain_move_q && state_q == StWrite && source_valid && !source_clean)
   `KAC_COVER(upd_step_evicts, step_eval_o && evict_count != '0)
@@ -1185,11 +1501,15 @@ module kac_flow_upd
       assert (!command_active_q || len_q <= kick_q);
       assert (path_unique);
       assert (copy_first);
+      assert (!path_scrubbed);
+      assert (path_kept);
+      assert (!command_active_q || 32'(search_reads_q) + 1 <= 5 * 32'(kick_q));
       assert (!(cmd_done_o && cmd_status_o.moves != '0) || victims_copied);
       assert (!command_busy_q || command_cycles_q <= command_bound);
       assert (!refresh_pop_o || refresh_valid_i);
       assert (!(refresh_pop_o && last_refresh_q) || !command_active_q);
       assert (!step_take_o || !command_active_q);
+      assert (!(command_modify && phase_q == PhaseMove && move_q == len_q) || open_found);
     end
   end
 `endif

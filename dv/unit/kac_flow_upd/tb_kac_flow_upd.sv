@@ -28,6 +28,7 @@ module tb_kac_flow_upd;
   typedef enum int {
     PhIdle,
     PhFirst,
+    PhSecond,
     PhSearch,
     PhMoves,
     PhEnd,
@@ -49,6 +50,29 @@ module tb_kac_flow_upd;
 
   // Victims of one candidate cuckoo path, first victim in entry 0
   typedef struct packed {kac_flow_pos_t [FlowKickMax-1:0] pos;} path_t;
+
+  typedef enum logic [1:0] {
+    ExpLook,
+    ExpReread,
+    ExpMove,
+    ExpFull
+  } expect_e;
+
+  // One reading of the search so far: its path, the current bucket as read at the start of the
+  // step, the candidate order of the step, and the access it expects next
+  typedef struct packed {
+    path_t           path;
+    logic [7:0]      kicks;
+    logic            way;
+    logic [9:0]      bucket;
+    word_t           word;
+    logic [3:0][1:0] order;
+    logic [2:0]      count;
+    logic [2:0]      looked;
+    logic [9:0]      first_other;
+    logic [9:0]      dest_bucket;
+    expect_e         awaits;
+  } hyp_t;
 
   typedef struct packed {
     kac_flow_pos_t pos;
@@ -215,6 +239,7 @@ module tb_kac_flow_upd;
   logic                    ram_changed;
   bucket_set_t       [1:0] written;
   longint unsigned         key_check_at;
+  longint unsigned         last_search_read;
 
   // Refresh queue of the age model
   kac_flow_pos_t           refresh_queue      [$];
@@ -273,11 +298,10 @@ module tb_kac_flow_upd;
   logic                    bad_met;
   int unsigned             flush_index;
   path_t                   paths              [$];
+  hyp_t                    hyps               [$];
   int unsigned             kicks;
-  logic                    cur_way;
   int unsigned             cur_bucket;
-  word_t                   cur_word;
-  int                      search_free;
+  logic                    search_found;
   int unsigned             move_step;
 
   // Table model and expected totals
@@ -609,20 +633,77 @@ module tb_kac_flow_upd;
   //--------------------------------------------------------------------------
   // Refreshes and aging steps
 
-  function automatic word_t refresh_word(word_t word, int unsigned slot);
+  // Word with the held slots as read and their valid copies set
+  function automatic word_t hold(word_t expected, word_t read, logic [WordSlots-1:0] held);
+    /* verilator no_inline_task */
+    slot_t value;
+    for (int slot = 0; slot < WordSlots; slot++) begin
+      if (held[slot]) begin
+        value = get_slot(read, slot);
+        if (is_valid(value)) value[ValidLsb+:3] = 3'b111;
+        else value = '0;
+        expected = put_slot(expected, slot, value);
+      end
+    end
+    return expected;
+  endfunction
+
+  // A refresh clears the age of a clean slot, scrubs the bad slots and leaves the held ones
+  function automatic word_t refresh_word(word_t word, int unsigned slot,
+                                         logic [WordSlots-1:0] held);
     /* verilator no_inline_task */
     slot_t value;
     value = get_slot(word, slot);
-    word  = keep_word(word);
+    word  = hold(keep_word(word), word, held);
     if (is_valid(value) && is_clean(value)) word = put_slot(word, slot, with_age(value, 3'd0));
     return word;
   endfunction
 
+  // Slots of a bucket that hold a victim of the path among entries 0 to last
+  function automatic logic [WordSlots-1:0] held_slots(path_t path, int length, int last, logic way,
+                                                      int unsigned bucket);
+    /* verilator no_inline_task */
+    logic [WordSlots-1:0] mask;
+    mask = '0;
+    for (int index = 0; index < length; index++) begin
+      if (index <= last && path.pos[index].way == way && path.pos[index].bucket == bucket) begin
+        mask[path.pos[index].slot] = 1'b1;
+      end
+    end
+    return mask;
+  endfunction
+
+  // Victims of one reading of the search in a bucket. A reading that awaits its read again
+  // has already taken its first candidate as victim.
+  function automatic logic [WordSlots-1:0] search_held(hyp_t hyp, logic way, int unsigned bucket);
+    /* verilator no_inline_task */
+    path_t path;
+    int length;
+    path   = hyp.path;
+    length = hyp.kicks;
+    if (hyp.awaits == ExpReread) begin
+      path.pos[length] = make_pos(hyp.way, hyp.bucket, hyp.order[0]);
+      length++;
+    end
+    return held_slots(path, length, length, way, bucket);
+  endfunction
+
   // The engine pops a refresh no later than the grant of its locking read, and the next
-  // read-modify-write after that grant must be the refresh
+  // read-modify-write after that grant must be the refresh. While an INSERT runs, the victims
+  // that no move has overwritten stay as read, so each reading of the path gives its own word.
   function automatic logic try_refresh(access_t acc);
     kac_flow_pos_t pos;
     logic [1:0][WordW-1:0] words;
+    logic [1:0][WordSlots-1:0] keep_mask;
+    logic [WordSlots-1:0] masks[$];
+    logic [WordSlots-1:0] bad;
+    logic fits[logic [WordSlots-1:0]];
+    hyp_t kept_hyps[$];
+    path_t kept_paths[$];
+    int first;
+    int copied;
+    logic searching;
+    logic moving;
     if (popped.size() == 0 || popped[0].cycle > acc.cycle) return 1'b0;
     pos = popped[0].pos;
     if (acc.ways != way_bit(pos.way) || acc.bucket[pos.way] != pos.bucket) begin
@@ -636,11 +717,64 @@ module tb_kac_flow_upd;
       void'(popped.pop_front());
       return 1'b0;
     end
+    searching = cmd_in_flight && cur.code == CmdInsert && ph == PhSearch;
+    moving = cmd_in_flight && cur.code == CmdInsert && ph == PhMoves;
+    if (searching) begin
+      foreach (hyps[index]) masks.push_back(search_held(hyps[index], pos.way, pos.bucket));
+    end else if (moving) begin
+      foreach (paths[index]) begin
+        masks.push_back(held_slots(paths[index], kicks, kicks - move_step + 1, pos.way, pos.bucket
+                        ));
+      end
+    end
+    if (masks.size() == 0) masks.push_back('0);
+
+    // Keep the readings of the path whose held slots give the word written, forming the word
+    // once for each distinct set of held slots
     words = '0;
-    words[pos.way] = refresh_word(acc.words[pos.way], pos.slot);
-    void'(check_write($sformatf("refresh of %s", pos_text(pos)), acc, way_bit(pos.way), words));
+    first = -1;
+    fits.delete();
+    foreach (masks[index]) begin
+      if (!fits.exists(masks[index])) begin
+        words[pos.way] = refresh_word(acc.words[pos.way], pos.slot, masks[index]);
+        fits[masks[index]] = words_match(way_bit(pos.way), words);
+      end
+      if (fits[masks[index]]) begin
+        if (first < 0) first = index;
+        if (searching) kept_hyps.push_back(hyps[index]);
+        if (moving) kept_paths.push_back(paths[index]);
+      end
+    end
+    if (first < 0) first = 0;
+    words[pos.way] = refresh_word(acc.words[pos.way], pos.slot, masks[first]);
+    if (!check_write($sformatf("refresh of %s", pos_text(pos)), acc, way_bit(pos.way), words)) begin
+      if (searching || moving) ph = PhBroken;
+    end else if (searching) begin
+      hyps = kept_hyps;
+    end else if (moving) begin
+      paths = kept_paths;
+    end
+    keep_mask = '0;
+    keep_mask[pos.way] = masks[first];
+    bad = bad_mask(acc.words[pos.way]);
+    if ((bad & masks[first]) != '0) begin
+      cover_hit(
+          searching ? "refresh_holds_bad_victim_in_search" : "refresh_holds_bad_victim_in_moves");
+      if ((bad & ~masks[first]) != '0) cover_hit("refresh_scrubs_beside_victim");
+    end
+    if (searching && hyps.size() > 0 && hyps[0].kicks == 0 && hyps[0].awaits == ExpLook &&
+        pos.way == hyps[0].way && pos.bucket == hyps[0].bucket && (bad & ~masks[first]) != '0) begin
+      cover_hit("refresh_scrubs_candidate");
+    end
+    if (moving && move_step >= 2) begin
+      copied = kicks - move_step + 1;
+      if (paths.size() > 0 && paths[0].pos[copied].way == pos.way &&
+          paths[0].pos[copied].bucket == pos.bucket) begin
+        cover_hit("refresh_meets_copied_victim");
+      end
+    end
     void'(popped.pop_front());
-    account(acc, '0);
+    account(acc, keep_mask);
     last_refresh_write = cycle;
     refreshes_applied++;
     if (cmd_in_flight) begin
@@ -718,7 +852,8 @@ module tb_kac_flow_upd;
 
   function automatic int unsigned command_accesses(kac_flow_cmd_e code);
     case (code)
-      CmdInsert: return 2 + 2 * int'(kick_bound);
+      CmdInsert: return 2 + 6 * int'(kick_bound);
+      CmdSearch: return 2;
       CmdFlushTable, CmdFlushAll: return Buckets;
       default: return 1;
     endcase
@@ -746,7 +881,9 @@ module tb_kac_flow_upd;
     bad_met = 1'b0;
     flush_index = 0;
     paths.delete();
+    hyps.delete();
     kicks = 0;
+    search_found = 1'b0;
     move_step = 0;
     cmd_start = cycle;
     cmd_limit = CommandSlack + AccessCycles * command_accesses(value.code);
@@ -794,16 +931,55 @@ module tb_kac_flow_upd;
     return 1'b0;
   endfunction
 
-  // Victims of the current bucket that a path may take next
-  function automatic logic [WordSlots-1:0] eligible(path_t path);
-    logic [WordSlots-1:0] mask;
-    slot_t slot;
+  // Lowest slot of a word read at way and bucket whose valid is clear and that holds no victim
+  function automatic int lowest_open(word_t word, logic way, int unsigned bucket, path_t path,
+                                     int unsigned length);
     for (int index = 0; index < WordSlots; index++) begin
-      slot = get_slot(cur_word, index);
-      mask[index] = is_valid(slot) && is_clean(slot) &&
-          !on_path(path, kicks, make_pos(cur_way, cur_bucket, index));
+      if (!is_valid(get_slot(word, index)) && !on_path(path, length, make_pos(way, bucket, index)))
+        return index;
     end
-    return mask;
+    return -1;
+  endfunction
+
+  // Candidates of a step in the order drawn from start slot start
+  function automatic hyp_t begin_step(hyp_t hyp, int unsigned start);
+    slot_t slot;
+    int unsigned index;
+    hyp.order  = '0;
+    hyp.count  = '0;
+    hyp.looked = '0;
+    for (int offset = 0; offset < WordSlots; offset++) begin
+      index = (start + offset) % WordSlots;
+      slot  = get_slot(hyp.word, index);
+      if (is_valid(
+              slot
+          ) && is_clean(
+              slot
+          ) && !on_path(
+              hyp.path, hyp.kicks, make_pos(hyp.way, hyp.bucket, index)
+          )) begin
+        hyp.order[hyp.count] = 2'(index);
+        hyp.count++;
+      end
+    end
+    hyp.awaits = (hyp.count == 0) ? ExpFull : ExpLook;
+    return hyp;
+  endfunction
+
+  // Start a step for every start slot the LFSR may have drawn, once for each distinct order
+  function automatic void branch_step(ref hyp_t list[$], input hyp_t hyp);
+    hyp_t made [$];
+    hyp_t next;
+    logic seen;
+    for (int start = 0; start < WordSlots; start++) begin
+      next = begin_step(hyp, start);
+      seen = 1'b0;
+      foreach (made[index]) if (made[index].order == next.order) seen = 1'b1;
+      if (!seen) begin
+        made.push_back(next);
+        list.push_back(next);
+      end
+    end
   endfunction
 
   function automatic void insert_first(access_t acc);
@@ -872,12 +1048,13 @@ module tb_kac_flow_upd;
         ph = PhEnd;
         cover_hit(way == 0 ? "insert_way0" : "insert_way1");
       end else begin
+        hyp_t start;
         ph = PhSearch;
-        paths.push_back(path_t'('0));
         kicks = 0;
-        cur_way = 1'b0;
-        cur_bucket = cur_b0;
-        cur_word = words[0];
+        start = '0;
+        start.bucket = 10'(cur_b0);
+        start.word = acc.words[0];
+        branch_step(hyps, start);
       end
     end
     void'(check_write("INSERT", acc, 2'b11, words));
@@ -976,27 +1153,36 @@ module tb_kac_flow_upd;
     end
   endfunction
 
+  // SEARCH reads its way-0 bucket and then its way-1 bucket, and returns the first clean match
   function automatic void search_read(access_t acc);
-    logic  found;
+    logic  way;
     slot_t slot;
-    if (!at_key_pair(acc)) return;
-    bad_met = (bad_mask(acc.words[0]) != 0) || (bad_mask(acc.words[1]) != 0);
-    found   = 1'b0;
-    for (int w = 0; w < Ways; w++) begin
-      for (int s = 0; s < WordSlots; s++) begin
-        slot = get_slot(acc.words[w], s);
-        if (!found && holds(slot, cur_flow.table_id, cur_flow.key)) begin
-          found = 1'b1;
-          exp_pos_valid = 1'b1;
-          exp_pos = make_pos(w, acc.bucket[w], s);
-          exp_slot_valid = 1'b1;
-          exp_slot = slot;
-          exp_slot_clean = 1'b1;
-        end
+    way = (ph == PhSecond);
+    if (acc.ways != way_bit(way) || acc.bucket[way] != (way ? cur_b1 : cur_b0)) begin
+      broken($sformatf(
+             "read of ways %b buckets %0d/%0d, expected way %0d at bucket %0d",
+             acc.ways,
+             acc.bucket[0],
+             acc.bucket[1],
+             way,
+             way ? cur_b1 : cur_b0
+             ));
+      return;
+    end
+    bad_met = bad_met || (bad_mask(acc.words[way]) != 0);
+    for (int s = 0; s < WordSlots; s++) begin
+      slot = get_slot(acc.words[way], s);
+      if (!search_found && holds(slot, cur_flow.table_id, cur_flow.key)) begin
+        search_found = 1'b1;
+        exp_pos_valid = 1'b1;
+        exp_pos = make_pos(way, acc.bucket[way], s);
+        exp_slot_valid = 1'b1;
+        exp_slot = slot;
+        exp_slot_clean = 1'b1;
       end
     end
-    exp_outcome = found ? OutFound : OutNotFound;
-    ph = PhEnd;
+    exp_outcome = search_found ? OutFound : OutNotFound;
+    ph = way ? PhEnd : PhSecond;
   endfunction
 
   function automatic void read_read(access_t acc);
@@ -1011,97 +1197,94 @@ module tb_kac_flow_upd;
     ph = PhEnd;
   endfunction
 
-  // One kick: the read must be the other bucket of a victim that the rule allows
+  // Search read: a lookahead of the next candidate's other bucket, or the first candidate's
+  // other bucket read again at the start of the next step. Keep every reading it fits.
   function automatic void search_kick(access_t acc);
-    logic kick_way;
+    hyp_t grown[$];
+    hyp_t hyp;
+    logic way;
     int unsigned target;
-    path_t grown[$];
-    path_t next;
-    logic [WordSlots-1:0] allowed;
-    slot_t slot;
-    kick_way = !cur_way;
-    if (!acc.ways[kick_way]) begin
-      broken($sformatf("kick read of ways %b, expected way %0d", acc.ways, kick_way));
-      return;
-    end
-    target = acc.bucket[kick_way];
-    if (kicks >= kick_bound) begin
-      broken($sformatf("kick %0d is past the kick bound %0d", kicks + 1, kick_bound));
-      return;
-    end
-    if (kicks > 0 && has_empty(cur_word)) begin
-      broken($sformatf(
-             "search went on from way %0d bucket %0d, which has an empty slot", cur_way, cur_bucket
-             ));
-      return;
-    end
-    foreach (paths[index]) begin
-      allowed = eligible(paths[index]);
-      for (int s = 0; s < WordSlots; s++) begin
-        slot = get_slot(cur_word, s);
-        if (allowed[s] && other_bucket(slot, cur_way) == target) begin
-          next = paths[index];
-          next.pos[kicks] = make_pos(cur_way, cur_bucket, s);
-          grown.push_back(next);
+    foreach (hyps[index]) begin
+      hyp = hyps[index];
+      way = !hyp.way;
+      if (acc.ways != way_bit(way)) continue;
+      target = acc.bucket[way];
+      if (hyp.awaits == ExpLook) begin
+        if (other_bucket(get_slot(hyp.word, hyp.order[hyp.looked]), hyp.way) != target) continue;
+        if (hyp.looked == 0) hyp.first_other = 10'(target);
+        hyp.looked++;
+        if (lowest_open(acc.words[way], way, target, hyp.path, hyp.kicks) >= 0) begin
+          hyp.path.pos[hyp.kicks] = make_pos(hyp.way, hyp.bucket, hyp.order[hyp.looked-1]);
+          hyp.kicks++;
+          hyp.dest_bucket = 10'(target);
+          hyp.awaits = ExpMove;
+        end else if (hyp.looked < hyp.count) begin
+          hyp.awaits = ExpLook;
+        end else if (hyp.kicks + 1 < kick_bound) begin
+          hyp.awaits = ExpReread;
+        end else begin
+          hyp.awaits = ExpFull;
         end
+        grown.push_back(hyp);
+      end else if (hyp.awaits == ExpReread) begin
+        if (target != hyp.first_other) continue;
+        hyp.path.pos[hyp.kicks] = make_pos(hyp.way, hyp.bucket, hyp.order[0]);
+        hyp.kicks++;
+        hyp.way = way;
+        hyp.bucket = 10'(target);
+        hyp.word = acc.words[way];
+        branch_step(grown, hyp);
       end
     end
     if (grown.size() == 0) begin
       broken($sformatf(
-             "kick %0d read way %0d bucket %0d, the other bucket of no eligible victim in way %0d bucket %0d",
-             kicks + 1,
-             kick_way,
-             target,
-             cur_way,
-             cur_bucket
+             "search read of ways %b buckets %0d/%0d fits no candidate order of the search",
+             acc.ways,
+             acc.bucket[0],
+             acc.bucket[1]
              ));
       return;
     end
     if (grown.size() > MaxPaths) begin
-      broken($sformatf("%0d candidate paths, more than the testbench follows", grown.size()));
+      broken($sformatf("%0d readings of the search, more than the testbench follows", grown.size()
+             ));
       return;
     end
-    paths = grown;
-    kicks++;
-    cur_way = kick_way;
-    cur_bucket = target;
-    cur_word = acc.words[kick_way];
-    search_free = lowest_free(cur_word, 1'b0);
-    bad_met = bad_met || (bad_mask(cur_word) != 0);
+    hyps = grown;
+    bad_met = bad_met || (bad_mask(acc.words[0]) != 0 && acc.ways[0]) ||
+        (bad_mask(acc.words[1]) != 0 && acc.ways[1]);
   endfunction
 
-  // Search ended with outcome full: the bound or an exhausted bucket must have stopped it
+  // Search ended with outcome full: some reading must have run out of candidates or bound
   function automatic void search_full();
     logic stopped;
     exp_outcome = OutFull;
-    if (kicks > 0 && has_empty(cur_word)) begin
-      error($sformatf(
-            "INSERT: full, although kick %0d read way %0d bucket %0d with an empty slot",
-            kicks,
-            cur_way,
-            cur_bucket
-            ));
-      return;
-    end
     stopped = 1'b0;
-    foreach (paths[index]) begin
-      if (kicks == kick_bound || eligible(paths[index]) == '0) stopped = 1'b1;
+    foreach (hyps[index]) begin
+      if (hyps[index].awaits == ExpFull) begin
+        if (!stopped) kicks = hyps[index].kicks;
+        stopped = 1'b1;
+      end
     end
     if (!stopped) begin
       error($sformatf(
-            "INSERT: full after %0d kicks, with the bound %0d not reached and a victim left in way %0d bucket %0d",
-            kicks,
-            kick_bound,
-            cur_way,
-            cur_bucket
+            "INSERT: full, although no reading of the search has ended (%0d readings, first expects %s)",
+            hyps.size(),
+            hyps.size() > 0 ? hyps[0].awaits.name() : "nothing"
             ));
+      return;
     end
-    cover_hit(kicks == kick_bound ? "full_at_bound" : "full_exhausted");
+    cover_hit((kicks + 1 == kick_bound) ? "full_at_bound" : "full_exhausted");
   endfunction
 
-  function automatic word_t moved_word(word_t dest, int unsigned slot, slot_t victim);
+  // Every victim is moved as read, bad or not, and the victims still held in the bucket stay.
+  // A candidate scrubbed by a refresh before its step took it is moved as an empty slot.
+  function automatic word_t moved_word(word_t dest, int unsigned slot, slot_t victim,
+                                       logic [WordSlots-1:0] held);
     /* verilator no_inline_task */
-    return put_slot(keep_word(dest), slot, with_age(victim, 3'd0));
+    return put_slot(
+        hold(keep_word(dest), dest, held), slot, is_valid(victim) ? with_age(victim, 3'd0) : '0
+    );
   endfunction
 
   // One move of the chain, from the end of the path back to its start
@@ -1119,8 +1302,28 @@ module tb_kac_flow_upd;
     int dest_slot;
     kac_flow_pos_t victim_pos;
     if (ph == PhSearch) begin
-      if (kicks == 0 || !has_empty(cur_word)) begin
-        broken($sformatf("write during the search after %0d kicks, no empty slot found yet", kicks
+      // Keep the readings that completed a path whose last move this is
+      foreach (hyps[index]) begin
+        victim_pos = hyps[index].path.pos[hyps[index].kicks-1];
+        if (hyps[index].awaits == ExpMove && acc.ways == 2'b11 &&
+            acc.bucket[!victim_pos.way] == hyps[index].dest_bucket &&
+            acc.bucket[victim_pos.way] == victim_pos.bucket) begin
+          if (paths.size() == 0) begin
+            kicks = hyps[index].kicks;
+            cur_bucket = hyps[index].dest_bucket;
+            cover_hit($sformatf("path_by_candidate_%0d", hyps[index].looked));
+          end
+          if (hyps[index].kicks == kicks && hyps[index].dest_bucket == cur_bucket) begin
+            paths.push_back(hyps[index].path);
+          end
+        end
+      end
+      if (paths.size() == 0) begin
+        broken($sformatf(
+               "write of ways %b buckets %0d/%0d during the search, which has completed no path",
+               acc.ways,
+               acc.bucket[0],
+               acc.bucket[1]
                ));
         return;
       end
@@ -1152,22 +1355,15 @@ module tb_kac_flow_upd;
         return;
       end
       bad_met = bad_met || (bad_mask(acc.words[0]) != 0) || (bad_mask(acc.words[1]) != 0);
-      // Accept the lowest empty slot, or a lower bad slot that the same write clears
-      if (move_step == 1) begin
-        candidates.push_back(lowest_free(acc.words[dest_way], 1'b0));
-        candidates.push_back(lowest_free(acc.words[dest_way], 1'b1));
-        candidates.push_back(search_free);
-        if (candidates[0] < 0) begin
-          broken($sformatf(
-                 "move 1 into way %0d bucket %0d, which has no empty slot", dest_way, dest_bucket));
-          return;
-        end
-      end
+      // The last victim takes the lowest slot whose valid is clear and that holds no victim
       matched = 1'b0;
       foreach (paths[index]) begin
+        candidates.delete();
         if (move_step > 1) begin
-          candidates.delete();
           candidates.push_back(paths[index].pos[victim+1].slot);
+        end else begin
+          candidates.push_back(lowest_open(
+                               acc.words[dest_way], dest_way, dest_bucket, paths[index], kicks));
         end
         foreach (candidates[choice]) begin
           if (candidates[choice] >= 0) begin
@@ -1175,10 +1371,17 @@ module tb_kac_flow_upd;
                 acc.words[dest_way],
                 candidates[choice],
                 get_slot(
-                    acc.words[src_way], paths[index].pos[victim].slot)
+                    acc.words[src_way], paths[index].pos[victim].slot
+                ),
+                held_slots(
+                    paths[index], kicks, victim, dest_way, dest_bucket)
             );
             if (words_match(way_bit(dest_way), words)) begin
-              if (!matched) dest_slot = candidates[choice];
+              if (!matched) begin
+                dest_slot = candidates[choice];
+                keep_mask[dest_way] =
+                    held_slots(paths[index], kicks, victim, dest_way, dest_bucket);
+              end
               matched = 1'b1;
               kept.push_back(paths[index]);
               break;
@@ -1187,11 +1390,19 @@ module tb_kac_flow_upd;
         end
       end
       if (!matched) begin
+        if (move_step == 1 && candidates[0] < 0) begin
+          broken($sformatf(
+                 "move 1 into way %0d bucket %0d, which has no open slot", dest_way, dest_bucket));
+          return;
+        end
         words[dest_way] = moved_word(
             acc.words[dest_way],
             (move_step == 1) ? candidates[0] : paths[0].pos[victim+1].slot,
             get_slot(
-                acc.words[src_way], paths[0].pos[victim].slot)
+                acc.words[src_way], paths[0].pos[victim].slot
+            ),
+            held_slots(
+                paths[0], kicks, victim, dest_way, dest_bucket)
         );
         void'(check_write(
             $sformatf("move %0d of %0d", move_step, kicks), acc, way_bit(dest_way), words
@@ -1202,10 +1413,8 @@ module tb_kac_flow_upd;
       if (is_bad(get_slot(acc.words[src_way], kept[0].pos[victim].slot))) begin
         cover_hit("bad_victim_moved");
       end
-      if (move_step == 1 && candidates[0] != candidates[1]) begin
-        cover_hit(
-            dest_slot == candidates[0] ? "last_victim_above_bad_slot" :
-                                               "last_victim_into_bad_slot");
+      if (!is_valid(get_slot(acc.words[src_way], kept[0].pos[victim].slot))) begin
+        cover_hit("scrubbed_candidate_moved");
       end
       if (move_step > 1) keep_mask[dest_way][dest_slot] = 1'b1;
       paths = kept;
@@ -1259,12 +1468,15 @@ module tb_kac_flow_upd;
       return;
     end
     if (ph == PhBroken) return;
-    if (cur.code == CmdSearch && ph == PhFirst) begin
+    if (cur.code == CmdSearch && (ph == PhFirst || ph == PhSecond)) begin
       key_check_at = cycle + 1;
       search_read(acc);
     end else if (cur.code == CmdRead && ph == PhFirst) begin
       read_read(acc);
     end else if (cur.code == CmdInsert && ph == PhSearch) begin
+      // A lookahead can follow the one before without a hash cycle between them
+      if (acc.cycle == last_search_read + 3) cover_hit("lookahead_back_to_back");
+      last_search_read = acc.cycle;
       search_kick(acc);
     end else begin
       broken($sformatf(
@@ -1888,6 +2100,11 @@ module tb_kac_flow_upd;
     kac_flow_pos_t candidates[$];
     slot_t slot;
     if (forced_posts.size() > 0) return forced_posts.pop_front();
+    if (cmd_in_flight && ph == PhSearch && hyps.size() > 0 && hyps[0].kicks > 0 && chance(
+            p_chain_post
+        )) begin
+      return hyps[0].path.pos[$urandom_range(hyps[0].kicks-1)];
+    end
     if (cmd_in_flight && paths.size() > 0 && kicks > 0 && chance(p_chain_post)) begin
       return paths[0].pos[$urandom_range(kicks-1)];
     end
@@ -2131,9 +2348,14 @@ module tb_kac_flow_upd;
   // Flip one bit of a stored slot, outside any read-modify-write
   task automatic flip(int unsigned way, int unsigned bucket, int unsigned slot,
                       int unsigned bit_index);
-    slot_t value;
     @(negedge clk);
     while (locks.size() > 0 || lock_pipe != '0) @(negedge clk);
+    flip_bit(way, bucket, slot, bit_index);
+  endtask
+
+  function automatic void flip_bit(int unsigned way, int unsigned bucket, int unsigned slot,
+                                   int unsigned bit_index);
+    slot_t value;
     value = get_slot(ram[way][bucket], slot);
 
     // A second flipped copy would change the majority, which parity cannot catch
@@ -2146,7 +2368,7 @@ module tb_kac_flow_upd;
     value[bit_index] = !value[bit_index];
     ram[way][bucket] = put_slot(ram[way][bucket], slot, value);
     dirty = 1'b1;
-  endtask
+  endfunction
 
   // A bit under the given parity slice; slice 11 is the age
   function automatic int unsigned slice_bit(int unsigned slice);
@@ -2268,7 +2490,9 @@ module tb_kac_flow_upd;
       saved[1]   = ram[1][b];
       insert(pair_flows[8], status);
       expect_outcome($sformatf("ninth flow, kick bound %0d", bounds[round]), status, OutFull);
-      if (last_kicks != ((bounds[round] < 8) ? bounds[round] : 8)) begin
+      // The step that would pick victim K of bound K fails, and after eight victims no
+      // candidate is left in the pair
+      if (last_kicks != ((bounds[round] <= 8) ? bounds[round] - 1 : 8)) begin
         error($sformatf("ninth flow, kick bound %0d: %0d kicks", bounds[round], last_kicks));
       end
       if (ram[0][a] != saved[0] || ram[1][b] != saved[1])
@@ -2550,6 +2774,168 @@ module tb_kac_flow_upd;
     kick_bound = kac_flow_kick_t'(FlowKickDefault);
   endtask
 
+  // A path of three victims from the new flow's way-0 bucket A through B (way 1) and D (way 0)
+  // to the empty bucket E (way 1). Once the first victim is on the path, every slot of A is made
+  // bad and a refresh of A is posted, during the search or during the moves. The refresh must
+  // scrub and count the three other slots and leave the victim as read, and the victim must
+  // then be moved into B with its bad body parity and no scrub.
+  task automatic test_refresh_victim(logic in_moves);
+    flow_t new_flow;
+    kac_flow_status_t status;
+    kac_flow_pos_t copy_pos;
+    word_t bad_word;
+    slot_t victim;
+    slot_t copy;
+    string name;
+    int unsigned a;
+    int unsigned b;
+    int unsigned c;
+    int unsigned d;
+    int unsigned e;
+    int unsigned scrubs_before;
+    name = in_moves ? "refresh_holds_bad_victim_in_moves" : "refresh_holds_bad_victim_in_search";
+    $display("[%0d] refresh of a bad victim's bucket during the %s", cycle,
+             in_moves ? "moves" : "search");
+    quiet_knobs();
+    for (int round = 0; round < 16; round++) begin
+      apply_reset(2);
+      kick_bound = kac_flow_kick_t'(FlowKickDefault);
+      a = $urandom_range(Buckets - 1);
+      d = (a + 1 + $urandom_range(Buckets - 2)) % Buckets;
+      b = $urandom_range(Buckets - 1);
+      c = (b + 1 + $urandom_range(Buckets - 2)) % Buckets;
+      do e = $urandom_range(Buckets - 1); while (e == b || e == c);
+
+      add_ballast(4 * WordSlots, only(a) | only(d), only(b) | only(c) | only(e));
+      for (int s = 0; s < WordSlots; s++) begin
+        preload(0, a, s, seal(make_flow($urandom_range(7), only(a), only(b)), 3'($urandom())));
+        preload(1, b, s, seal(make_flow($urandom_range(7), only(d), only(b)), 3'($urandom())));
+        preload(0, d, s, seal(make_flow($urandom_range(7), only(d), only(e)), 3'($urandom())));
+        preload(1, c, s, seal(make_flow($urandom_range(7), ~(only(a) | only(d)), only(c)), 3'd1));
+      end
+      new_flow = make_flow($urandom_range(7), only(a), only(c));
+      settle();
+      scrubs_before = got_scrubs;
+      bad_word = '0;
+      fork
+        insert(new_flow, status);
+        begin
+          while (!(cmd_in_flight && (in_moves ? ph == PhMoves :
+                                     (ph == PhSearch && hyps.size() > 0 && hyps[0].kicks > 0))))
+          @(negedge clk);
+          // Turn the whole word bad between two read-modify-writes
+          @(negedge clk);
+          while (locks.size() > 0 || lock_pipe != '0) @(negedge clk);
+          for (int s = 0; s < WordSlots; s++) flip_bit(0, a, s, $urandom_range(BodyW - 1));
+          bad_word = ram[0][a];
+          forced_posts.push_back(make_pos(0, a, $urandom_range(WordSlots - 1)));
+        end
+      join
+      expect_outcome("insertion over a bad victim", status, OutInserted);
+      if (status.moves != 3)
+        error($sformatf("path through A, B and D made %0d moves", status.moves));
+      settle();
+
+      // The first victim's copy in B is bad and as read, and A holds only the new flow
+      if (paths.size() > 0) begin
+        victim = get_slot(bad_word, status.pos.slot);
+        copy_pos = paths[0].pos[1];
+        copy = get_slot(ram[copy_pos.way][copy_pos.bucket], copy_pos.slot);
+        if (!is_bad(
+                copy
+            ) || copy[BodyW-1:0] != victim[BodyW-1:0] ||
+                copy[ParityLsb+:BodySlices] != victim[ParityLsb+:BodySlices] || slot_age(
+                copy
+            ) != 0) begin
+          error($sformatf(
+                "bad victim moved to %s as {%s}, read {%s}",
+                pos_text(
+                    copy_pos
+                ),
+                slot_text(
+                    copy
+                ),
+                slot_text(
+                    victim
+                )
+                ));
+        end
+      end
+      for (int s = 0; s < WordSlots; s++) begin
+        if (s != status.pos.slot && ram[0][a][s*SlotW+:SlotW] != '0) begin
+          error($sformatf("slot %0d of bucket %0d not scrubbed", s, a));
+        end
+      end
+      if (got_scrubs != scrubs_before + WordSlots - 1) begin
+        error($sformatf(
+              "%0d scrubs around a bad victim, expected %0d",
+              got_scrubs - scrubs_before,
+              WordSlots - 1
+              ));
+      end
+      if (cover_count.exists(name)) break;
+    end
+  endtask
+
+  // The new flow's way-0 bucket A holds four flows that all lead to the full bucket B (way 1),
+  // whose flows lead to D (way 0) with room. While the first step looks ahead, every slot of A
+  // turns bad and a refresh scrubs them, so the step takes an empty slot as its victim. The chain
+  // still completes, and the move of that victim leaves its receiving slot in B empty.
+  task automatic test_refresh_candidate();
+    flow_t new_flow;
+    kac_flow_status_t status;
+    int unsigned a;
+    int unsigned b;
+    int unsigned c;
+    int unsigned d;
+    int unsigned scrubs_before;
+    int unsigned flows_before;
+    $display("[%0d] candidate scrubbed by a refresh during its step", cycle);
+    quiet_knobs();
+    for (int round = 0; round < 16; round++) begin
+      apply_reset(2);
+      kick_bound = kac_flow_kick_t'(FlowKickDefault);
+      a = $urandom_range(Buckets - 1);
+      d = (a + 1 + $urandom_range(Buckets - 2)) % Buckets;
+      b = $urandom_range(Buckets - 1);
+      c = (b + 1 + $urandom_range(Buckets - 2)) % Buckets;
+
+      add_ballast(3 * WordSlots, only(a) | only(d), only(b) | only(c));
+      for (int s = 0; s < WordSlots; s++) begin
+        preload(0, a, s, seal(make_flow($urandom_range(7), only(a), only(b)), 3'($urandom())));
+        preload(1, b, s, seal(make_flow($urandom_range(7), only(d), only(b)), 3'($urandom())));
+        preload(1, c, s, seal(make_flow($urandom_range(7), ~(only(a) | only(d)), only(c)), 3'd1));
+      end
+      new_flow = make_flow($urandom_range(7), only(a), only(c));
+      settle();
+      scrubs_before = got_scrubs;
+      flows_before  = flows.size();
+      fork
+        insert(new_flow, status);
+        begin
+          while (!(cmd_in_flight && ph == PhSearch) || locks.size() > 0 || lock_pipe != '0)
+          @(negedge clk);
+          for (int s = 0; s < WordSlots; s++) flip_bit(0, a, s, $urandom_range(BodyW - 1));
+          forced_posts.push_back(make_pos(0, a, $urandom_range(WordSlots - 1)));
+        end
+      join
+      expect_outcome("insertion past a scrubbed candidate", status, OutInserted);
+      settle();
+      if (got_scrubs != scrubs_before + WordSlots) begin
+        error($sformatf(
+              "%0d scrubs of a bad bucket A, expected %0d", got_scrubs - scrubs_before, WordSlots));
+      end
+      if (flows.size() != flows_before - WordSlots + 1) begin
+        error($sformatf(
+              "%0d flows after the insertion, expected %0d",
+              flows.size(),
+              flows_before - WordSlots + 1
+              ));
+      end
+      if (cover_count.exists("scrubbed_candidate_moved")) break;
+    end
+  endtask
+
   task automatic test_chains();
     $display("[%0d] forced cuckoo chains", cycle);
     chain_case(1, 1'b0, 16, 1'b0, 1'b0);
@@ -2777,6 +3163,7 @@ module tb_kac_flow_upd;
     steps_written = 0;
     longest_cmd = 0;
     key_check_at = 0;
+    last_search_read = 0;
     count_check_at = 0;
     last_write_cycle = 0;
     ram_changed = 1'b0;
@@ -2803,6 +3190,9 @@ module tb_kac_flow_upd;
     test_parity();
     test_valid_copies();
     test_chains();
+    test_refresh_victim(1'b0);
+    test_refresh_victim(1'b1);
+    test_refresh_candidate();
     test_aging();
     test_long_commands();
     test_reset_mid_command();
@@ -2826,6 +3216,16 @@ module tb_kac_flow_upd;
       "chain_3_or_more",
       "full_at_bound",
       "full_exhausted",
+      "path_by_candidate_2",
+      "path_by_candidate_3",
+      "path_by_candidate_4",
+      "lookahead_back_to_back",
+      "refresh_meets_copied_victim",
+      "refresh_holds_bad_victim_in_search",
+      "refresh_holds_bad_victim_in_moves",
+      "refresh_scrubs_beside_victim",
+      "refresh_scrubs_candidate",
+      "scrubbed_candidate_moved",
       "bad_victim_moved",
       "victim_flipped_before_move",
       "refresh_in_move_chain",
