@@ -212,3 +212,38 @@ The plan of the flow table was reviewed once before its RTL was written, by a re
      - Medium
      - Valid is stored three times and read by majority. Parity is checked only in valid slots, and the occupancy changes only for slots whose majority valid was set. The slot stays within 352 bits (350)
      - ``flow_f5``
+
+Flow table search after the first RTL
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+The first RTL missed the capacity target (87.5% to 88.5% at a kick bound of 16), because its search took the first clean slot of each bucket as victim without reading the victim's other bucket. The search was changed to look one bucket ahead, and the new rules for the search and the moves had one review, by a reviewer who read only the interface specification and a model of the rules, and who recomputed the capacity, the number of reads and the command time. Its findings below were fixed in the specification before the update engine was changed.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 5 35 8 30 22
+
+   * - ID
+     - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - F6
+     - A path a0, b1, b2 in which the victim of b1 has turned bad. A refresh of b1 during the moves scrubs that slot, and the last victim is then written into the lowest slot of its other bucket whose valid is clear, which is the scrubbed slot. The next move overwrites it with the earlier victim, and the last victim's flow is lost
+     - High
+     - No read-modify-write scrubs a slot on the path of a running ``INSERT``. A free slot is one whose valid is clear and that is not the old slot of a victim on the path
+     - ``flow_refresh_path``, ``tb_kac_flow_upd``
+   * - F7
+     - The rule that a victim scrubbed before its move leaves the slot that it would have taken empty kept both copies of an earlier victim that had already been copied, so a later ``DELETE`` removed one copy and the flow was still found
+     - High
+     - The rule is gone. A victim's slot is left as read from the step that takes it until its move, so every victim is moved
+     - ``flow_refresh_moves``, ``flow_refresh_search``
+   * - F8
+     - The draft said that a search reads at most four buckets for each victim. Each step but the first also reads its current bucket again, so a search reads up to 5 x ``KICK_BOUND`` - 1 words, and the time bound of a failed ``INSERT`` built on the draft's figure was too small
+     - Medium
+     - The specification gives 5 x ``KICK_BOUND`` - 1 reads and a command time bound derived from it
+     - The generated-set tests, which count the reads of every ``INSERT``, and the assertion of ``kac_flow_upd`` that bounds a command's time
+   * - F9
+     - A bad victim whose old bucket a later move writes was covered by two rules at once: every write scrubs the bad slots of its word, and a started chain copies a bad victim as read. The outcome depended on which move came first
+     - Medium
+     - A victim's slot is never scrubbed while it is on the path, and a bad victim keeps its bad body parity in its new slot, where the aging scan or a later write scrubs it
+     - ``flow_refresh_search``, ``flow_f3_chain``

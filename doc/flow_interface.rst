@@ -124,7 +124,7 @@ Lookups
 
 A lookup reads both buckets of its key in one cycle. A slot hits when its valid is set, its parity is correct, and its table ID and key equal the lookup's table ID and masked key. A hit returns the slot's action and flow ID with ``res_hit_o`` set. Otherwise the result is a miss with the table's default action and a flow ID of zero. When any of the eight slots read has its valid set and a parity error and no slot hits, ``res_parity_error_o`` is set. The table never holds two clean slots with the same table ID and masked key except during a move (below), when both hold the same flow, so a lookup has at most one answer.
 
-A key is masked with the key type in force a cycle after its acceptance, and a miss takes the default action in force a few cycles later, when its result is formed. So a ``TABLE`` write meets the keys accepted shortly before its response in either setting, the order being free. To be sure of the new setting, send the key after the write response.
+A key is masked with the key type in force in the cycle of its acceptance, and a miss takes the default action in force a few cycles later, when its result is formed. So a ``TABLE`` write meets the keys accepted shortly before its response in either setting, the order being free. To be sure of the new setting, send the key after the write response.
 
 A hit on a non-static slot whose age is not zero posts a refresh, which later sets the slot's age to zero (see Aging). Lookups never wait on the host port and never change the table otherwise.
 
@@ -185,7 +185,7 @@ An empty slot, as written by the block, is all zeros. Every write of a bucket wo
 Commands
 --------
 
-You run a command by writing its operands into the staging registers and then writing its code into ``COMMAND``. The write response of ``COMMAND`` follows the completion of the command, so the next command can be written as soon as it arrives. One command runs at a time, and further host writes wait until it has completed. ``STATUS`` then holds the outcome, and ``RESULT_POS`` and the read-back registers hold what the command returns. Lookups go on at their full rate while a command runs, apart from the memory cycles that the command takes.
+You run a command by writing its operands into the staging registers and then writing its code into ``COMMAND``. The write response of ``COMMAND`` follows the completion of the command, so the next command can be written as soon as it arrives. After the init sweep, the response comes within max(10 B + 1, 60 x ``KICK_BOUND`` + 12) + 12 cycles of the write's acceptance, where B is the number of buckets per way, whatever the lookups, refreshes and aging steps do meanwhile. One command runs at a time, and further host writes wait until it has completed. ``STATUS`` then holds the outcome, and ``RESULT_POS`` and the read-back registers hold what the command returns. Lookups go on at their full rate while a command runs, apart from the memory cycles that the command takes.
 
 A write of a code that is not listed, or of ``READ`` or ``INVALIDATE`` with a position whose bucket field is B or more, is answered SLVERR and has no other effect: no command starts and ``STATUS``, ``RESULT_POS`` and the read-back registers keep their values.
 
@@ -261,7 +261,7 @@ A write of a code that is not listed, or of ``READ`` or ``INVALIDATE`` with a po
 Read-modify-writes
 ~~~~~~~~~~~~~~~~~~
 
-The block changes the table only with read-modify-writes of bucket words. Each reads one bucket word, or the two words at the same index or of a flow's pair in both ways, changes slots and writes the words back. No lookup reads the memory between the read and the write of one read-modify-write, so a lookup sees a bucket pair either before or after each one. Every read-modify-write clears each bad slot of the words it writes and counts it as a scrub. ``SCRUB_POS`` then records the position of the first of them, way 0 before way 1 and then by slot. A scrub of a slot counts it out of the occupancy.
+The block changes the table only with read-modify-writes of bucket words. Each reads one bucket word, or the two words at the same index or of a flow's pair in both ways, changes slots and writes the words back. No lookup reads the memory between the read and the write of one read-modify-write, so a lookup sees a bucket pair either before or after each one. Every read-modify-write clears each bad slot of the words it writes and counts it as a scrub. ``SCRUB_POS`` then records the position of the first of them, way 0 before way 1 and then by slot. A scrub of a slot counts it out of the occupancy. This holds also for the slot that a command targets: a bad slot that ``INVALIDATE`` clears, or that ``INSERT`` takes as its free slot, is counted as a scrub. The one exception is a slot on the path of a running ``INSERT`` (see Cuckoo search and moves).
 
 The commands use these read-modify-writes and reads.
 
@@ -275,11 +275,13 @@ A command that met a bad slot in any word that it read sets the bad-slot bit of 
 Cuckoo search and moves
 ~~~~~~~~~~~~~~~~~~~~~~~
 
-The search builds a path of victims. It starts at the new flow's way-0 bucket. In the current bucket it picks as victim the first slot, in the order s, s + 1, s + 2, s + 3 (modulo 4) for a start slot s drawn from a free-running LFSR, that is valid, clean and not already on the path. The victim's other bucket is computed from its table ID and key by the same hash, and is read. If that bucket has a free slot, one whose valid is clear, the path is complete. A bad slot met by the search is neither free nor a victim. Otherwise the search goes on from that bucket. The search ends with outcome full when the number of victims reaches ``KICK_BOUND`` and the last victim's other bucket has no free slot, or at once when the current bucket has no valid, clean slot that is off the path. Each slot is therefore on the path at most once, and the search ends within ``KICK_BOUND`` victims. The search only reads, and a failed search writes nothing.
+The search builds a path of victims. It starts at the new flow's way-0 bucket and looks one bucket ahead at each step. In the current bucket the candidates are the slots that are valid, clean and not already on the path, taken in the order s, s + 1, s + 2, s + 3 (modulo 4) for a start slot s drawn from a free-running LFSR once per step. For each candidate in turn, the candidate's other bucket is computed from its table ID and key by the same hash and is read. The first candidate whose other bucket has a free slot becomes the last victim, and the path is complete. Here a free slot is one whose valid is clear and that is not the old slot of a victim on the path. A bad slot is neither free nor a candidate. When no candidate's other bucket has a free slot, the first candidate becomes the victim of this step, and the search goes on from its other bucket. The search reads that bucket again before it takes its candidates, and judges every bucket by its latest read.
 
-When the path is complete with n victims, the block makes n + 1 read-modify-writes, from the end of the path back to its start. The last victim is written into the lowest slot of its other bucket whose valid is clear, as read by this move. Then each earlier victim is written into the slot of its other bucket that the next victim left, and last the new flow is written into the first victim's slot. Each move reads the victim from its current slot in the same cycle as it reads the bucket that it is written to, which is in the other way. So each victim is copied into its new slot before its old slot is overwritten, and every flow installed before the command is in at least one of its buckets in every cycle. For a few cycles a moved flow is in both slots, and a lookup then hits either copy, which hold the same flow. A moved flow is written with age 0, and its body and body parity are copied as read. A victim that has become bad since the search is still moved and keeps its bad body parity, and the aging scan or a later write of its bucket scrubs it. A slot that a move overwrites is not counted as a scrub, even when it has turned bad, because its flow lives on in its new slot. A path that has started to move always completes. ``STATUS`` reports the number of victims moved in its moves field.
+The search ends with outcome full when the step that picks the ``KICK_BOUND``-th victim finds no candidate with a free slot in its other bucket, or at once when the current bucket has no candidate. Each slot is therefore on the path at most once, and the search ends within ``KICK_BOUND`` victims. Every step reads up to four lookahead buckets, and every step but the first also reads its current bucket again, so a search reads at most 5 x ``KICK_BOUND`` - 1 bucket words. The search only reads, and a failed search writes nothing.
 
-Refreshes may change ages, and clear the bad slots of the words they write, during the search and the moves. Nothing else changes the table while a command runs.
+When the path is complete with n victims, the block makes n + 1 read-modify-writes, from the end of the path back to its start. The last victim is written into the lowest free slot of its other bucket, as read by its move. Such a slot exists, because the search found one and a refresh can only clear slots. Then each earlier victim is written into the slot of its other bucket that the next victim left, and last the new flow is written into the first victim's slot. Each move reads the victim from its current slot in the same cycle as it reads the bucket that it is written to, which is in the other way. So each victim is copied into its new slot before its old slot is overwritten, and every flow installed before the command is in at least one of its buckets in every cycle. For a few cycles a moved flow is in both slots, and a lookup then hits either copy, which hold the same flow. A moved flow is written with age 0, and its body and body parity are copied as read. A move reads the victim's bucket and the bucket that receives it, and writes only the bucket that receives it. A slot that a move overwrites is not counted as a scrub, even when it has turned bad, because its flow lives on in its new slot. A path that has started to move always completes. ``STATUS`` reports the number of victims moved in its moves field.
+
+Refreshes can change ages and scrub bad slots during the search and the moves, but no read-modify-write scrubs a slot on the path. A victim's slot is left as read, bad or not, from the step that takes it as victim until the move that overwrites it, so every victim is moved. A victim that has become bad since the search keeps its bad body parity in its new slot, and the aging scan or a later write of that bucket scrubs it. Nothing else changes the table while a command runs. A candidate is not on the path until its step takes it as victim. If it turns bad and a refresh scrubs it before that, the step can still take the emptied slot, because the search does not read the current bucket again, and the move of that victim then writes its receiving slot empty. No flow is lost, because the scrubbed flow was already counted out, and the moves field counts that victim.
 
 Aging
 -----
@@ -291,7 +293,7 @@ Aging is off after reset. When ``AGE_CTRL`` enables it, the block runs an aging 
 - A valid, clean, non-static slot with a refresh pending gets age 0. A hit on a slot whose age is not zero posts a refresh, and a hit whose read came before the step's read counts even when its refresh has not yet been applied. A hit on a slot whose age is zero posts nothing.
 - Any other valid, clean, non-static slot gets its age plus one. When that value reaches or passes ``AGE_LIMIT``, the slot is cleared instead, counted as an eviction and out of the occupancy, and its table ID and flow ID are pushed into the eviction queue, way 0 before way 1 and slot 0 first.
 
-The period counter restarts when a step is taken, so steps are taken at least ``AGE_PERIOD`` cycles apart. A write of ``AGE_PERIOD`` applies at once to the wait for the next step, counted from the last step taken. A due step waits while the eviction queue has fewer than eight free entries, while a command runs, and behind pending refreshes. While it waits no further step is due, so no step is skipped and no eviction report is lost, and the sweep is slowed. Disabling aging stops steps that are not yet taken and keeps the scan index. Enabling it restarts the period counter. ``AGE_LIMIT`` applies to the steps taken after its write.
+The period counter restarts when a step is taken, so steps are taken at least ``AGE_PERIOD`` cycles apart. When nothing makes a step wait, each step is taken exactly ``AGE_PERIOD`` cycles after the one before, and its read-modify-write follows within eight cycles. A write of ``AGE_PERIOD`` applies at once to the wait for the next step, counted from the last step taken. A due step waits while the eviction queue has fewer than eight free entries, while a command runs, and behind pending refreshes. While it waits no further step is due, so no step is skipped and no eviction report is lost, and the sweep is slowed. Disabling aging stops steps that are not yet taken and keeps the scan index. A step that was already due when the write of ``AGE_CTRL`` was accepted may still be taken. Enabling it restarts the period counter. ``AGE_LIMIT`` applies to the steps taken after its write.
 
 A hit on a valid, non-static slot whose age is not zero posts a refresh of its position, and the block sets that slot's age to zero with a read-modify-write of the one bucket. A refresh applies only to a valid, clean slot and leaves its other fields as they are. A refresh that names a slot whose flow has moved or been deleted since the hit changes the age of what is there now, which can only delay an eviction. Refreshes are never dropped.
 
@@ -507,4 +509,4 @@ Reset
 
 While ``rst_ni`` is low, no transfer is accepted on any port: ``key_ready_o``, ``s_axi_awready_o``, ``s_axi_wready_o`` and ``s_axi_arready_o`` are low, and ``res_valid_o``, ``s_axi_bvalid_o`` and ``s_axi_rvalid_o`` are low. Every lookup in flight is dropped without a result, and a host access in progress is dropped without a response.
 
-After reset the block writes every bucket word of both ways empty, one index per cycle for both ways at once, which takes B cycles. During this init sweep ``key_ready_o`` is low and a command written to ``COMMAND`` is held until the sweep ends. Register reads and writes other than ``COMMAND`` are accepted from the first cycle after reset. So every reset empties the table. The counters, ``OCCUPANCY``, the eviction queue and the refreshes are cleared, the settings take their reset values and aging is off. The flow memory holds no state that survives a reset.
+After reset the block writes every bucket word of both ways empty, one index per cycle for both ways at once, which takes B cycles. The sweep ends B + 1 cycles after reset ends. During this init sweep ``key_ready_o`` is low and a command written to ``COMMAND`` is held until the sweep ends. Register reads and writes other than ``COMMAND`` are accepted from the first cycle after reset. So every reset empties the table. The counters, ``OCCUPANCY``, the eviction queue and the refreshes are cleared, the aging scan restarts at bucket index 0, the settings take their reset values and aging is off. The flow memory holds no state that survives a reset.
