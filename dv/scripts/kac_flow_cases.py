@@ -10,9 +10,9 @@ Seeds are fixed, so every run writes the same files. Buckets come from
 zlib.crc32 by the flow table interface specification (section Hash), and
 every placement that the rules fix is predicted by a model of the rules in
 kac_flow_sets.py. Each case is checked as it is written: forced keys land on
-their buckets, every forced move chain has its stated length whatever victim
-the design's LFSR picks, and the predicted table keeps every flow once in one
-of its two buckets. A failed check stops the script with a non-zero exit.
+their buckets, every forced move chain has its stated length whatever
+candidate order the design's LFSR gives, and the predicted table keeps every
+flow once in one of its two buckets. A failed check stops the script with a non-zero exit.
 
 Case format
 -----------
@@ -35,8 +35,8 @@ script.txt holds host operations, run in order:
                          any (inserted or full). MOVES is the moves field of
                          STATUS, and WAY BUCKET SLOT the position in
                          RESULT_POS. A '-' in any of these four fields means
-                         that the rules leave it open (a victim drawn by the
-                         LFSR, or cuckoo moves earlier in the load).
+                         that the rules leave it open (a candidate order drawn
+                         by the LFSR, or cuckoo moves earlier in the load).
   delete T KEY OUTCOME WAY BUCKET SLOT
                          Run DELETE, outcome deleted or not_found.
   search T KEY OUTCOME WAY BUCKET SLOT
@@ -84,6 +84,12 @@ Cases
   kick_bound             Chains one longer than the kick bound (16, 5 and
                          1): each insertion is full and leaves the table
                          unchanged (16).
+  lookahead              Paths that only the look one bucket ahead finds:
+                         one candidate of the first bucket, or of the second,
+                         has room in its other bucket (16).
+  refresh_path           Two-victim paths through a bucket that holds a bad
+                         slot off the path, for refreshes that meet the path
+                         (16).
   nine_keys_16, nine_keys_1024
                          Nine keys on one bucket pair. The ninth insertion
                          is full, at kick bounds 16 and 31.
@@ -97,11 +103,12 @@ Cases
   capacity_0 to capacity_3
                          8,704 distinct flows each, for the first failed
                          insertion into an empty table (1024). The script
-                         prints where a model with random victims first
-                         fails, as an estimate.
+                         prints where a model with random candidate orders
+                         first fails, as an estimate.
 """
 
 import argparse
+import itertools
 import os
 import random
 import sys
@@ -351,12 +358,20 @@ def pair_for(path, step):
 
 
 def chain_lengths(model, flow, trials, rng):
-    """Victim counts of the search for flow over many LFSR draws, or 'full'."""
+    """Victim counts of the search for flow over many candidate orders, or how it failed."""
     lengths = set()
     for _ in range(trials):
-        found = model.cuckoo_path(flow, fs.random_pick(rng))
-        lengths.add("full" if found is None else len(found[0]))
+        found = model.cuckoo_path(flow, fs.random_order(rng))
+        lengths.add(f"full by {model.end}" if found is None else len(found[0]))
     return lengths
+
+
+def copy_table(model):
+    trial = fs.FlowTable(model.buckets, model.kick_bound)
+    trial.slots = [[list(bucket) for bucket in way] for way in model.slots]
+    trial.where = dict(model.where)
+    trial.bad = set(model.bad)
+    return trial
 
 
 def forced_chain_check(model, flow, path, length):
@@ -414,7 +429,7 @@ def run_chain(forced, length, expect_full=False, watch=False):
     if length or expect_full:
         forced_chain_check(model, flow, path, length + 1 if expect_full else length)
         lengths = chain_lengths(model, flow, CHAIN_TRIALS, rng)
-        expected = {"full"} if expect_full else {length}
+        expected = {"full by bound"} if expect_full else {length}
         if lengths != expected:
             raise CaseError(f"chain of {length}: search gives {sorted(map(str, lengths))}")
     elif model.direct(flow) is None:
@@ -439,10 +454,8 @@ def run_chain(forced, length, expect_full=False, watch=False):
     # Move on a copy per trial to learn what the moves always leave
     counts = None
     for _ in range(8):
-        trial = fs.FlowTable(model.buckets, model.kick_bound)
-        trial.slots = [[list(bucket) for bucket in way] for way in model.slots]
-        trial.where = dict(model.where)
-        result = trial.insert(flow, fs.random_pick(rng))
+        trial = copy_table(model)
+        result = trial.insert(flow, fs.random_order(rng))
         trial.check()
         start = (0, path[0]) if length else model.direct(flow)[:2]
         if result.outcome != "inserted" or result.moves != length or result.pos[:2] != start:
@@ -451,7 +464,7 @@ def run_chain(forced, length, expect_full=False, watch=False):
         if counts not in (None, seen):
             raise CaseError(f"chain of {length}: bucket counts depend on the victims")
         counts = seen
-    result = model.insert(flow, fs.random_pick(rng))
+    result = model.insert(flow, fs.random_order(rng))
     model.check()
     if length == 0:
         script.insert(rng, flow, "inserted", 0, result.pos)
@@ -489,6 +502,196 @@ def case_kick_bound(out):
     write_case(out, "kick_bound", forced.script, detail=", chains of 17, 6 and 2")
 
 
+def fill_pair(forced, way0, way1):
+    """Fill both buckets of a pair with eight flows."""
+    for _ in range(2 * fs.SLOTS):
+        forced.place(forced.flow(way0, way1))
+
+
+def open_slot(forced, way, bucket):
+    """Delete a random flow of a full bucket and return the slot it leaves."""
+    slot = forced.rng.randrange(fs.SLOTS)
+    victim = forced.model.slots[way][bucket][slot]
+    pos = forced.model.delete(victim.table, victim.key)
+    forced.script.delete(forced.rng, victim, "deleted", pos)
+    return slot
+
+
+def every_order(model, flow, steps):
+    """Placements of flow for every start slot of the first steps of the search."""
+    results = []
+    for starts in itertools.product(range(fs.SLOTS), repeat=steps):
+        trial = copy_table(model)
+        results.append(trial.insert(flow, fs.fixed_order(starts)))
+        trial.check()
+    return results
+
+
+def lookahead_round(forced, steps, exit_slot):
+    """One bucket of the path holds a single candidate whose other bucket has room.
+
+    With steps 1 it is the new flow's way-0 bucket A, whose other candidates go
+    to a full way-1 bucket. With steps 2 every flow of A goes to a full way-1
+    bucket B, and B holds the candidate. The path then has exactly steps
+    victims whatever the candidate order, and the last victim is the exit flow.
+    """
+    script, model = forced.script, forced.model
+    script.add(f"mark lookahead {steps}")
+    way0 = forced.fresh_buckets(0, 3)
+    way1 = forced.fresh_buckets(1, 3 + steps - 1)
+    if steps == 1:
+        start, full_zero, exit_zero = way0
+        full_one, exit_one, side = way1
+        fill_pair(forced, full_zero, full_one)
+        fill_pair(forced, exit_zero, exit_one)
+        for slot in range(fs.SLOTS):
+            flow = forced.flow(start, exit_one if slot == exit_slot else full_one)
+            if slot == exit_slot:
+                exit_flow = flow
+            if forced.place(flow) != (0, start, slot):
+                raise CaseError("lookahead: first bucket out of order")
+        exit_way, exit_bucket = 1, exit_one
+    else:
+        start, full_zero, exit_zero = way0
+        middle, full_one, exit_one, side = way1
+        fill_pair(forced, full_zero, full_one)
+        fill_pair(forced, exit_zero, exit_one)
+        for slot in range(fs.SLOTS):
+            flow = forced.flow(exit_zero if slot == exit_slot else full_zero, middle)
+            if slot == exit_slot:
+                exit_flow = flow
+            if forced.place(flow) != (1, middle, slot):
+                raise CaseError("lookahead: middle bucket out of order")
+        for _ in range(fs.SLOTS):
+            forced.place(forced.flow(start, middle))
+        exit_way, exit_bucket = 0, exit_zero
+    for _ in range(fs.SLOTS):
+        if forced.place(forced.flow(start, side))[0] != 1:
+            raise CaseError("lookahead: side bucket out of order")
+    hole = open_slot(forced, exit_way, exit_bucket)
+    flow = forced.flow(start, side)
+
+    # Every candidate order must give the same path length and the same exit
+    for result in every_order(model, flow, steps):
+        if (result.outcome != "inserted" or result.moves != steps or result.pos[:2] != (0, start)
+                or result.path[-1][:2] != ((0, start) if steps == 1 else (1, middle))
+                or result.path[-1][2] != exit_slot):
+            raise CaseError(f"lookahead {steps}: trial gives {result}")
+    result = model.insert(flow, fs.random_order(forced.rng))
+    model.check()
+    if model.search(exit_flow.table, exit_flow.key) != (exit_way, exit_bucket, hole):
+        raise CaseError(f"lookahead {steps}: exit flow not in the opened slot")
+    # With two steps the first victim, and so the new flow's slot, is the first candidate of A
+    new_pos = (0, start, exit_slot if steps == 1 else None)
+    script.insert(forced.rng, flow, "inserted", steps, new_pos)
+    script.add(f"count {exit_way} {exit_bucket} {fs.SLOTS}")
+    script.add(f"count 0 {start} {fs.SLOTS}")
+    script.add(f"count 1 {side} {fs.SLOTS}")
+    script.search(forced.rng, exit_flow, "found", (exit_way, exit_bucket, hole))
+    script.search(forced.rng, flow, "found", new_pos)
+
+
+def case_lookahead(out):
+    forced = Forced(0x4C4F4F41, SMALL)
+    for exit_slot in range(fs.SLOTS):
+        lookahead_round(forced, 1, exit_slot)
+        forced.reset()
+
+    # The look ahead also completes the path at the kick bound
+    forced.script.add("kick 1")
+    forced.model.kick_bound = 1
+    lookahead_round(forced, 1, forced.rng.randrange(fs.SLOTS))
+    forced.reset(fs.KICK_DEFAULT)
+    forced.script.add(f"kick {fs.KICK_DEFAULT}")
+    for exit_slot in range(fs.SLOTS):
+        lookahead_round(forced, 2, exit_slot)
+        forced.reset()
+    forced.script.add("kick 2")
+    forced.model.kick_bound = 2
+    lookahead_round(forced, 2, forced.rng.randrange(fs.SLOTS))
+    forced.reset(fs.KICK_DEFAULT)
+    forced.script.add(f"kick {fs.KICK_DEFAULT}")
+    write_case(out, "lookahead", forced.script, detail=", paths of 1 and 2 victims")
+
+
+def refresh_path_round(forced, timing):
+    """Path A -> B -> Y, where B holds a bad slot that is not on the path.
+
+    Every flow of the new flow's way-0 bucket A goes to B. B holds the bad flow,
+    the exit flow, whose other bucket Y has one free slot, and two flows whose
+    other bucket is full. The path is therefore any flow of A, then the exit
+    flow, whatever the candidate order. The test makes the exit flow bad once
+    the search has read Y, and hits the two other flows of B so that their
+    refreshes meet the path. The marks name the flow of the next insert line.
+    """
+    script, model, rng = forced.script, forced.model, forced.rng
+    script.add(f"mark round {timing}")
+    start, full_zero, exit_zero = forced.fresh_buckets(0, 3)
+    middle, side, full_one, exit_one = forced.fresh_buckets(1, 4)
+    fill_pair(forced, full_zero, full_one)
+    fill_pair(forced, exit_zero, exit_one)
+
+    # Fill B in a random order of roles
+    roles = ["bad", "exit", "refresh", "refresh"]
+    rng.shuffle(roles)
+    for slot, role in enumerate(roles):
+        flow = forced.flow(exit_zero if role == "exit" else full_zero, middle)
+        if role == "refresh":
+            flow = flow._replace(static=0)
+        script.add(f"mark {role}")
+        if forced.place(flow) != (1, middle, slot):
+            raise CaseError("refresh path: middle bucket out of order")
+        if role == "bad":
+            bad_flow = flow
+        elif role == "exit":
+            exit_flow = flow
+    for _ in range(fs.SLOTS):
+        if forced.place(forced.flow(start, middle))[:2] != (0, start):
+            raise CaseError("refresh path: start bucket out of order")
+        if forced.place(forced.flow(start, side))[:2] != (1, side):
+            raise CaseError("refresh path: side bucket out of order")
+    hole = open_slot(forced, 0, exit_zero)
+    script.add("mark age")
+    model.mark_bad((1, middle, roles.index("bad")))
+    flow = forced.flow(start, side)
+
+    # Every candidate order gives the same two victims
+    for result in every_order(model, flow, 2):
+        if (result.outcome != "inserted" or result.moves != 2 or result.pos[:2] != (0, start)
+                or result.path[-1] != (1, middle, roles.index("exit"))):
+            raise CaseError(f"refresh path: trial gives {result}")
+    result = model.insert(flow, fs.random_order(rng))
+    model.check()
+    if model.search(exit_flow.table, exit_flow.key) != (0, exit_zero, hole):
+        raise CaseError("refresh path: exit flow not in the opened slot")
+    if model.search(bad_flow.table, bad_flow.key) is not None:
+        raise CaseError("refresh path: bad flow not cleared by the move into its bucket")
+    script.add("mark command")
+    script.insert(rng, flow, "inserted", 2, (0, start, None))
+
+    # The exit flow is now a bad copy in Y until a write of Y clears it
+    model.mark_bad((0, exit_zero, hole))
+    script.add(f"count 0 {exit_zero} {fs.SLOTS - 1}")
+    script.add(f"count 1 {middle} {fs.SLOTS - 1}")
+    script.add(f"count 0 {start} {fs.SLOTS}")
+    script.search(rng, exit_flow, "not_found", None)
+    script.search(rng, bad_flow, "not_found", None)
+    script.add("mark scrub")
+    model.delete(exit_flow.table, exit_flow.key)
+    script.add(f"count 0 {exit_zero} {fs.SLOTS - 1}")
+    script.search(rng, flow, "found", (0, start, None))
+    model.check()
+
+
+def case_refresh_path(out):
+    forced = Forced(0x52504154, SMALL)
+    rounds = 12
+    for index in range(rounds):
+        refresh_path_round(forced, index % 3)
+        forced.reset()
+    write_case(out, "refresh_path", forced.script, detail=f", {rounds} rounds")
+
+
 def case_chain_lookups(out):
     forced = Forced(0x4C4F4F4B, FULL)
     chains = []
@@ -519,9 +722,9 @@ def case_nine_keys(out, buckets):
     # Every slot of the pair ends on the path after eight victims
     for bound in (fs.KICK_DEFAULT, fs.KICK_MAX):
         forced.model.kick_bound = bound
-        if chain_lengths(forced.model, flows[8], CHAIN_TRIALS, rng) != {"full"}:
-            raise CaseError("nine keys: the ninth insertion finds room")
-        found = forced.model.cuckoo_path(flows[8], fs.random_pick(rng))
+        if chain_lengths(forced.model, flows[8], CHAIN_TRIALS, rng) != {"full by exhausted"}:
+            raise CaseError("nine keys: the ninth insertion does not fail by exhausting its pair")
+        found = forced.model.cuckoo_path(flows[8], fs.random_order(rng))
         if found is not None:
             raise CaseError("nine keys: a path was found")
         if bound != fs.KICK_DEFAULT:
@@ -589,7 +792,7 @@ def load_realistic(rng, script, model, flows):
     """Insert lines for a load. A flow that needs moves gets open fields."""
     for flow in flows:
         want = model.direct(flow)
-        result = model.insert(flow, fs.random_pick(rng))
+        result = model.insert(flow, fs.random_order(rng))
         if result.outcome == "full":
             raise CaseError(f"flow {flow.flow_id} full at {model.occupancy()} flows")
 
@@ -662,7 +865,7 @@ def case_load90(out):
     for flow in spare:
         script.insert(rng, flow, "any", None, None)
         if model.occupancy() < LOAD90:
-            model.insert(flow, fs.random_pick(rng))
+            model.insert(flow, fs.random_order(rng))
             used += 1
     if model.occupancy() < LOAD90:
         raise CaseError(f"load90: the model holds {model.occupancy()} flows after the fill")
@@ -686,11 +889,11 @@ def case_capacity(out, index):
     for flow in flows:
         script.insert(rng, flow, "any", None, None)
 
-    # Estimate the first failure with random victims, since the design's LFSR cannot be seen
+    # Estimate the first failure with random candidate orders, since the design's LFSR cannot be seen
     model = fs.FlowTable(FULL)
     first = None
     for flow in flows:
-        if model.insert(flow, fs.random_pick(rng)).outcome == "full":
+        if model.insert(flow, fs.random_order(rng)).outcome == "full":
             first = model.occupancy()
             break
     model.check()
@@ -704,6 +907,8 @@ CASES = {
     "placement": case_placement,
     "chains": case_chains,
     "kick_bound": case_kick_bound,
+    "lookahead": case_lookahead,
+    "refresh_path": case_refresh_path,
     "nine_keys_16": lambda out: case_nine_keys(out, SMALL),
     "nine_keys_1024": lambda out: case_nine_keys(out, FULL),
     "chain_lookups": case_chain_lookups,

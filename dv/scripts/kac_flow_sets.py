@@ -3,8 +3,9 @@
 
 Written from the flow table interface specification (sections Keys and
 tables, Hash, Commands, Cuckoo search and moves). The placement model knows
-the rules for choosing a bucket and a slot, and runs the cuckoo search with a
-victim drawn by the caller, since the design's LFSR cannot be seen.
+the rules for choosing a bucket and a slot, and runs the cuckoo search with
+the candidate order drawn by the caller, since the design's LFSR cannot be
+seen.
 """
 
 import random
@@ -245,8 +246,10 @@ class Placement(NamedTuple):
 class FlowTable:
     """Bucket contents under the specification's placement and cuckoo rules.
 
-    A slot holds a Flow with a masked key or None. There are no bad slots, so
-    a free slot is an empty one.
+    A slot holds a Flow with a masked key or None. A flow can be marked bad,
+    as a slot with a parity error is: the search then neither takes it as a
+    candidate nor counts it as free, INSERT takes it as a free slot of its own
+    pair, and any write of its bucket clears it.
     """
 
     def __init__(self, buckets, kick_bound=KICK_DEFAULT):
@@ -255,6 +258,8 @@ class FlowTable:
         self.kick_bound = kick_bound
         self.slots = [[[None] * SLOTS for _ in range(buckets)] for _ in range(WAYS)]
         self.where = {}
+        self.bad = set()
+        self.end = None
 
     def pair(self, flow):
         return bucket_pair(flow.table, flow.key, self.buckets)
@@ -277,68 +282,111 @@ class FlowTable:
     def search(self, table, key):
         return self.where.get((table, key))
 
+    def mark_bad(self, pos):
+        if self.slots[pos[0]][pos[1]][pos[2]] is None:
+            raise AssertionError(f"empty slot {pos} marked bad")
+        self.bad.add(tuple(pos))
+
+    def scrub(self, way, bucket, keep=()):
+        """Clear the bad slots of a written bucket, apart from those in keep, and return
+        how many there were."""
+        cleared = [pos for pos in self.bad if pos[:2] == (way, bucket) and pos not in keep]
+        for pos in cleared:
+            flow = self.slots[way][bucket][pos[2]]
+            self.where.pop((flow.table, flow.key), None)
+            self.slots[way][bucket][pos[2]] = None
+            self.bad.discard(pos)
+        return len(cleared)
+
     def direct(self, flow):
         """Position that INSERT takes without a move, or None when both buckets are full."""
         pair = self.pair(flow)
-        free = [self.free(way, pair[way]) for way in range(WAYS)]
+        free = [sorted(set(self.free(way, pair[way])) |
+                       {pos[2] for pos in self.bad if pos[:2] == (way, pair[way])})
+                for way in range(WAYS)]
         if not free[0] and not free[1]:
             return None
         way = 0 if len(free[0]) >= len(free[1]) else 1
         return (way, pair[way], free[way][0])
 
-    def cuckoo_path(self, flow, pick):
+    def cuckoo_path(self, flow, order):
         """Victim positions and the final free position, or None for full.
 
-        pick(candidates) returns one of the valid, off-path slots offered in
-        slot order. The design takes the first in an order rotated by its LFSR,
-        which can be any of them.
+        order(candidates) returns the valid, off-path slots of the current
+        bucket in the order that the search takes them. The design rotates the
+        slot order from a start drawn by its LFSR, so any rotation can come.
+        Each candidate's other bucket is looked at in turn, and the first with
+        a free slot ends the path. Otherwise the first candidate is the victim
+        of the step. The slots of victims on the path stay valid here, so they
+        are never free. A failed search leaves its reason in self.end: "bound"
+        when the step that took the kick bound's victim found no room, and
+        "exhausted" when a bucket had no candidate left.
         """
         path = []
         way, bucket = 0, self.pair(flow)[0]
         while True:
-            on_path = {(w, b, s) for w, b, s in path}
             candidates = [s for s in range(SLOTS)
                           if self.slots[way][bucket][s] is not None
-                          and (way, bucket, s) not in on_path]
+                          and (way, bucket, s) not in path
+                          and (way, bucket, s) not in self.bad]
             if not candidates:
+                self.end = "exhausted"
                 return None
-            slot = pick(candidates)
-            path.append((way, bucket, slot))
-            victim = self.slots[way][bucket][slot]
-            way = 1 - way
-            bucket = self.pair(victim)[way]
-            free = self.free(way, bucket)
-            if free:
-                return path, (way, bucket, free[0])
+            ordered = order(candidates)
+            other = 1 - way
+            for slot in ordered:
+                there = self.pair(self.slots[way][bucket][slot])[other]
+                free = self.free(other, there)
+                if free:
+                    path.append((way, bucket, slot))
+                    return path, (other, there, free[0])
+            path.append((way, bucket, ordered[0]))
             if len(path) >= self.kick_bound:
+                self.end = "bound"
                 return None
+            way, bucket = other, self.pair(self.slots[way][bucket][ordered[0]])[other]
 
-    def insert(self, flow, pick=None):
+    def insert(self, flow, order=None):
         """Apply INSERT and return its Placement."""
         pos = self.search(flow.table, flow.key)
         if pos is not None:
             self.put(pos, flow)
             return Placement("updated", 0, pos, ())
+        pair = self.pair(flow)
         pos = self.direct(flow)
         if pos is not None:
+            for way in range(WAYS):
+                self.scrub(way, pair[way])
             self.put(pos, flow)
             return Placement("inserted", 0, pos, ())
-        if pick is None:
+        if order is None:
             return Placement("full", 0, None, ())
-        found = self.cuckoo_path(flow, pick)
+        found = self.cuckoo_path(flow, order)
         if found is None:
             return Placement("full", 0, None, ())
         path, hole = found
 
-        # Move from the end of the path back to its start
+        # Move from the end of the path back to its start. Each move writes only the
+        # bucket that receives the victim, and leaves the slots of the victims not yet
+        # moved as they are, bad or not.
         target = hole
-        for pos in reversed(path):
+        for step in range(len(path) - 1, -1, -1):
+            pos = path[step]
+            self.scrub(*target[:2], keep=path[:step + 1])
             self.put(target, self.slots[pos[0]][pos[1]][pos[2]])
+            if pos in self.bad:
+                self.bad.discard(pos)
+                self.bad.add(target)
             target = pos
+        self.scrub(*target[:2])
         self.put(target, flow)
         return Placement("inserted", len(path), target, tuple(path))
 
     def delete(self, table, key):
+        """Apply DELETE, which writes both buckets of the key, and return the position."""
+        pair = bucket_pair(table, key, self.buckets)
+        for way in range(WAYS):
+            self.scrub(way, pair[way])
         pos = self.where.pop((table, key), None)
         if pos is not None:
             self.slots[pos[0]][pos[1]][pos[2]] = None
@@ -361,13 +409,22 @@ class FlowTable:
             raise AssertionError(f"{seen} slots held, {len(self.where)} flows indexed")
 
 
-def random_pick(rng):
-    """A victim as the design's rotated order can give it: any candidate whose
-    rotation start lies in the gap before it."""
-    def pick(candidates):
-        start = rng.randrange(SLOTS)
-        for step in range(SLOTS):
-            if (start + step) % SLOTS in candidates:
-                return (start + step) % SLOTS
-        raise AssertionError("no candidate")
-    return pick
+def rotated(candidates, start):
+    """Candidates in slot order from start, wrapping at the last slot."""
+    return sorted(candidates, key=lambda slot: (slot - start) % SLOTS)
+
+
+def random_order(rng):
+    """Candidate order of one search step for a start slot drawn at random."""
+    def order(candidates):
+        return rotated(candidates, rng.randrange(SLOTS))
+    return order
+
+
+def fixed_order(starts):
+    """Candidate orders from a list of start slots, one a step, then slot 0."""
+    remaining = list(starts)
+
+    def order(candidates):
+        return rotated(candidates, remaining.pop(0) if remaining else 0)
+    return order

@@ -28,9 +28,12 @@ module kac_axil_master #(
     input  logic [      1:0] rresp_i
 );
 
-  // Stall settings. Address and data share one delay unless split_writes is set.
+  // Stall settings. Address and data share one delay unless split_writes is set, and a
+  // delay set to zero or more replaces the drawn one.
   int max_delay = 3;
   bit split_writes = 1'b0;
+  int aw_delay_set = -1;
+  int w_delay_set = -1;
   int ready_pct = 70;
 
   // Error record
@@ -104,6 +107,8 @@ module kac_axil_master #(
     resp = 'x;
     aw_wait = $urandom_range(max_delay, 0);
     w_wait = split_writes ? $urandom_range(max_delay, 0) : aw_wait;
+    if (aw_delay_set >= 0) aw_wait = aw_delay_set;
+    if (w_delay_set >= 0) w_wait = w_delay_set;
     awaddr_q <= addr;
     awprot_q <= 3'($urandom);
     wdata_q  <= data;

@@ -21,6 +21,10 @@
   localparam int GenFullBase = 64;
   localparam int GenFullPerKick = 16;
 
+  // Longest stretch without an open command between back-to-back commands, the staging writes
+  // and status reads of one command with no host delays
+  localparam int GenStageCycles = 100;
+
   typedef struct {
     gen_op_e      kind;
     int           line;
@@ -105,6 +109,7 @@
   int gen_cmd_keys = 0;
   int gen_cmd_results = 0;
   int gen_cmd_hits = 0;
+  int gen_cmd_words = 0;
 
   always @(posedge clk) begin
     if (dut.s_axi_awvalid_i && dut.s_axi_awready_o && dut.s_axi_awaddr_i == FlowRegCommand) begin
@@ -113,8 +118,13 @@
       gen_cmd_keys = 0;
       gen_cmd_results = 0;
       gen_cmd_hits = 0;
+      gen_cmd_words = 0;
     end else if (gen_cmd_open) begin
       if (dut.key_valid_i && dut.key_ready_o) gen_cmd_keys++;
+
+      // Count the bucket words that the update engine reads for the command
+      if (dut.upd_req.valid && dut.upd_gnt && !dut.upd_req.write)
+        gen_cmd_words += $countones(dut.upd_req.way_en);
       if (dut.res_valid_o && dut.res_ready_i) begin
         gen_cmd_results++;
         if (dut.res_hit_o) gen_cmd_hits++;
@@ -606,6 +616,55 @@
     end
   endfunction
 
+  // Check the bucket words that an INSERT read. Its first read takes both buckets of the key,
+  // each move reads two words and the last write reads one or two. A search with n victims
+  // reads at most 5 x n - 1 words, and a failed one at most 5 x KICK_BOUND - 1. Refreshes also
+  // read, so the count holds only while aging has never run.
+  function automatic void gen_insert_words(gen_op_t op, cmd_result_t r);
+    int words, low, high, least, most;
+    if (ref_age_ever_on) return;
+    words = gen_cmd_words;
+    case (r.outcome)
+      OutFull: begin
+        low  = words - FlowWays;
+        high = low;
+        most = 5 * ref_kick_bound - 1;
+
+        // The forced chains and nine keys take at least as many victims as the kick bound or
+        // eight, and each victim's other bucket is read
+        least = op.outcome == GenAny ? 1 : (ref_kick_bound < 8 ? ref_kick_bound : 8);
+        $display("[%0d] the search read %0d bucket words at kick bound %0d", cycle, low,
+                 ref_kick_bound);
+      end
+      OutInserted: begin
+        if (r.moves == 0) begin
+          if (words != FlowWays)
+            fail($sformatf("%s: inserted without moves after reading %0d bucket words",
+                           gen_op_text(op), words));
+          return;
+        end
+        low  = words - FlowWays - 2 * (r.moves + 1);
+        high = words - FlowWays - 2 * r.moves - 1;
+        most = 5 * r.moves - 1;
+        least = r.moves;
+      end
+      default: begin
+        if (words != FlowWays)
+          fail($sformatf("%s: %s after reading %0d bucket words", gen_op_text(op),
+                         gen_outcome_text(int'(r.outcome)), words));
+        return;
+      end
+    endcase
+    if (low > most)
+      fail($sformatf("%s: %s after %0d moves with %0d bucket words read, so the search read %0d or more, above %0d",
+                     gen_op_text(op), gen_outcome_text(int'(r.outcome)), r.moves, words, low,
+                     most));
+    if (high < least)
+      fail($sformatf("%s: %s after %0d moves with %0d bucket words read, so the search read %0d or fewer, below %0d",
+                     gen_op_text(op), gen_outcome_text(int'(r.outcome)), r.moves, words, high,
+                     least));
+  endfunction
+
   task automatic gen_run_op(gen_op_t op);
     cmd_result_t r;
     case (op.kind)
@@ -629,6 +688,7 @@
           );
 
         // A search that cannot find room must end well within the time of its kicks
+        gen_insert_words(op, r);
         if (r.outcome == OutFull && op.outcome != GenAny &&
             r.cycles > longint'(GenFullBase + GenFullPerKick * ref_kick_bound))
           fail($sformatf(
@@ -874,9 +934,27 @@
     check_table();
   endtask
 
+  // Cycles with no command open during the throughput measurement
+  bit gen_idle_watch = 1'b0;
+  longint gen_idle_run = 0;
+  longint gen_idle_longest = 0;
+  longint gen_first_command = -1;
+
+  always @(posedge clk) begin
+    if (gen_idle_watch) begin
+      if (gen_first_command < 0 && gen_cmd_open) gen_first_command = cycle;
+      if (gen_cmd_open) gen_idle_run = 0;
+      else if (gen_first_command >= 0) begin
+        gen_idle_run++;
+        if (gen_idle_run > gen_idle_longest) gen_idle_longest = gen_idle_run;
+      end
+    end
+  end
+
   // Lookups at full rate with the host deleting and inserting back to back and aging on
   task automatic gen_test_throughput_updates();
     int measure, commands;
+    bit ran_out;
     real per_lookup;
     gen_load90(measure);
     u_keys.stall_pct = 0;
@@ -890,18 +968,33 @@
     gen_fill_pool(gen_keys.size());
     gen_host_stop = 1'b0;
     commands = gen_commands;
+    ran_out = 1'b0;
+    gen_idle_watch = 1'b1;
     fork
       begin
         send_stream(GenLookups, 1.0, 1'b1);
         wait_results();
+        gen_idle_watch = 1'b0;
         gen_host_stop = 1'b1;
       end
-      gen_run_ops(measure, gen_ops.size());
+      begin
+        gen_run_ops(measure, gen_ops.size());
+        ran_out = !gen_host_stop;
+      end
     join
-    if (!gen_host_stop) fail("the script ran out before the lookups ended");
     per_lookup = real'(sb_last_result - sb_first_accept) / real'(sb_results);
-    $display("[%0d] %0d lookups from cycle %0d to %0d, %0d host commands meanwhile", cycle,
-             sb_results, sb_first_accept, sb_last_result, gen_commands - commands);
+    $display(
+        "[%0d] %0d lookups from cycle %0d to %0d, %0d host commands meanwhile, first COMMAND write at %0d, longest gap without a command %0d cycles",
+        cycle, sb_results, sb_first_accept, sb_last_result, gen_commands - commands,
+        gen_first_command, gen_idle_longest);
+
+    // Check that the commands cover the whole measurement
+    if (ran_out) fail("the script ran out before the lookups ended");
+    if (gen_first_command < 0 || gen_first_command > sb_first_accept + GenStageCycles)
+      fail($sformatf("first COMMAND write at cycle %0d, lookups from cycle %0d",
+                     gen_first_command, sb_first_accept));
+    if (gen_idle_longest > GenStageCycles)
+      fail($sformatf("%0d cycles without a command during the measurement", gen_idle_longest));
     report_figure("flow_throughput_updates", per_lookup, 8.6, 1'b1);
     set_aging(1'b0, 7);
     poll_evictions();
@@ -962,6 +1055,160 @@
     check_table();
   endtask
 
+  //--------------------------------------------------------------------------
+  // Refreshes on a path through a bucket with a bad slot
+
+  // Run the case's rounds. The script fills the buckets and names the flows of B with marks.
+  // At mark command the bad flow of B is flipped, and the next insert line runs under the
+  // test's own flips, hits and checks.
+  task automatic gen_test_refresh_path();
+    cmd_result_t result;
+    gen_op_t op;
+    string role;
+    ref_index_t index, bad_index, exit_index, refreshers[$], early_hits[$], late_hits[$];
+    ref_index_t newcomer_index;
+    ref_slot_t snap[];
+    kac_flow_pos_t bad_pos, exit_old, exit_new;
+    int timing, bucket_a, bucket_b, bucket_y, found_bucket, parity_bit, rounds;
+    int during_search, on_bad_path;
+    logic [31:0] scrubs_before, occupancy_before;
+    longint step_at, flip_at, move_at, reads[$];
+    gen_load_case();
+    role = "";
+    rounds = 0;
+    during_search = 0;
+    on_bad_path = 0;
+    for (int idx = 0; idx < gen_ops.size(); idx++) begin
+      op = gen_ops[idx];
+      if (op.kind == GenMark) begin
+        gen_run_op(op);
+        case (op.name)
+          "round": begin
+            timing = op.value;
+            refreshers.delete();
+          end
+          "bad", "exit", "refresh": role = op.name;
+          "age": age_once();
+          "scrub": begin
+            scrub_moved_copy(exit_index, exit_new);
+            check_table();
+          end
+          "command": begin
+            if (idx + 1 >= gen_ops.size() || gen_ops[idx+1].kind != GenInsert)
+              fail($sformatf("script line %0d: mark command without an insert", op.line));
+            if (refreshers.size() != 2 || bad_pos.way != 1 || exit_old.bucket != bad_pos.bucket)
+              fail($sformatf("script line %0d: the round does not name its flows of B", op.line));
+            idx++;
+            op = gen_ops[idx];
+            newcomer_index = ref_index(op.table_id, ref_masked(op.table_id, op.key));
+            bucket_a = op.bucket;
+            bucket_b = int'(bad_pos.bucket);
+            ref_bucket_pair(ref_index_table(exit_index), ref_index_key(exit_index), bucket_y,
+                            found_bucket);
+
+            // B holds a bad slot before the command
+            flip_bit(1, bucket_b, int'(bad_pos.slot), $urandom_range(int'(RefValidLsb) - 1, 0));
+            wait_results();
+            reg_read(FlowRegScrubs, scrubs_before);
+            reg_read(FlowRegOccupancy, occupancy_before);
+            snapshot_slots(snap);
+            exit_new = make_pos(0, bucket_y, first_slot_of(snap, 0, bucket_y, 1'b0));
+
+            // The first hits start when the search has left B, at the flip or at the first
+            // move, and the second at the flip or at the first move
+            early_hits.delete();
+            late_hits.delete();
+            early_hits.push_back(refreshers[0]);
+            late_hits.push_back(refreshers[1]);
+            if (timing != 0) late_hits.push_back(refreshers[0]);
+            path_log.delete();
+            path_done = 1'b0;
+            path_watch = 1'b1;
+            step_at = -1;
+            flip_at = -1;
+            move_at = -1;
+            parity_bit = int'(RefParityLsb) + $urandom_range(10, 0);
+            u_keys.stall_pct = 0;
+            fork
+              begin
+                cmd_insert(op.table_id, op.key, op.action, op.flow_id, op.static_flow, result);
+                path_done = 1'b1;
+              end
+              begin
+                wait_search(0, -1, 0, step_at, found_bucket);
+                if (timing == 0 && step_at >= 0) hit_until_done(early_hits);
+              end
+              begin
+                wait_search(0, bucket_y, 0, flip_at, found_bucket);
+                if (flip_at >= 0) begin
+                  exec_flip(1, bucket_b, int'(exit_old.slot), parity_bit);
+                  flip_at = cycle;
+                  if (timing == 2) wait_move(flip_at, move_at);
+                  hit_until_done(late_hits);
+                end
+              end
+            join
+            path_watch = 1'b0;
+            wait_results();
+            drain_refreshes();
+
+            // Classify the refreshes of B: during the search, and on the bad path slot
+            move_reads(flip_at, reads);
+            $display(
+                "[%0d] round %0d: bad slot %0d and exit slot %0d of B, step into way 0 at %0d, flip at %0d, move reads %p, refreshes of B before the flip %0d, on the bad exit slot %0d",
+                cycle, rounds, bad_pos.slot, exit_old.slot, step_at, flip_at, reads,
+                refreshes_between(1, bucket_b, step_at, flip_at),
+                reads.size() > 1 ? refreshes_between(1, bucket_b, flip_at, reads[1]) : 0);
+            gen_check(op, result);
+            if (step_at < 0 || flip_at < 0)
+              fail("the search never read the exit flow's other bucket");
+            if (reads.size() < 2) fail("fewer than two move reads after the search");
+            if (refreshes_between(1, bucket_b, step_at, flip_at) > 0) during_search++;
+            if (refreshes_between(1, bucket_b, flip_at, reads[1]) > 0) on_bad_path++;
+
+            // Exactly one scrub, of the bad slot off the path, and the exit flow moved bad
+            check_two_moves(result, snap, bucket_a, exit_old, exit_new, parity_bit,
+                            newcomer_index, 1'b1, bad_pos);
+            reg_expect(FlowRegScrubs, scrubs_before + 1);
+            reg_expect(FlowRegScrubPos, (32'h1 << PosValidBit) | pos_word(bad_pos));
+            reg_expect(FlowRegOccupancy, occupancy_before);
+            fault_cleared(bad_pos);
+            fault_follows(exit_old, exit_new);
+            check_table();
+            lookup_expect(ref_index_table(bad_index), ref_index_key(bad_index), 1'b0, 16'h0000,
+                          1'b0);
+            rounds++;
+          end
+          default: ;
+        endcase
+        continue;
+      end
+
+      // Run the line, and keep the position of a named flow
+      gen_run_op(op);
+      if (op.kind == GenInsert && role != "") begin
+        index = ref_index(op.table_id, ref_masked(op.table_id, op.key));
+        case (role)
+          "bad": begin
+            bad_index = index;
+            bad_pos = make_pos(op.way, op.bucket, op.slot);
+          end
+          "exit": begin
+            exit_index = index;
+            exit_old = make_pos(op.way, op.bucket, op.slot);
+          end
+          default: refreshers.push_back(index);
+        endcase
+        role = "";
+      end
+    end
+    check_table();
+    $display("[%0d] %0d rounds, refreshes of B during the search in %0d, on the bad exit slot in %0d",
+             cycle, rounds, during_search, on_bad_path);
+    if (rounds == 0) fail("the case has no rounds");
+    if (on_bad_path == 0) fail("no refresh of B came while the exit slot was bad on the path");
+  endtask
+
   task automatic run_gen_test(input string name, output bit found);
     found = 1'b1;
     case (name)
@@ -969,11 +1216,12 @@
         gen_load_case();
         gen_test_hash();
       end
-      "flow_placement", "flow_chains", "flow_kick_bound", "flow_nine_keys", "flow_nine_keys_1024",
-          "flow_chain_lookups": begin
+      "flow_placement", "flow_chains", "flow_kick_bound", "flow_lookahead", "flow_nine_keys",
+          "flow_nine_keys_1024", "flow_chain_lookups": begin
         gen_load_case();
         gen_test_script();
       end
+      "flow_refresh_path": gen_test_refresh_path();
       "flow_realistic": begin
         gen_load_case();
         gen_test_realistic();

@@ -49,7 +49,12 @@ module kac_flow_tb #(
   logic [3:0] wstrb;
   logic [1:0] bresp, rresp;
 
+  // Run the synthesized netlist in a wrapper when KAC_GATE is defined
+`ifdef KAC_GATE
+  kac_flow_gate_top #(
+`else
   kac_flow_top #(
+`endif
       .Buckets(Buckets)
   ) dut (
       .clk_i             (clk),
@@ -163,9 +168,14 @@ module kac_flow_tb #(
   task automatic report_figure(input string name, input real value, input real target,
                                input bit upper_bound);
     bit missed;
+    string line;
     missed = upper_bound ? value > target : value < target;
-    $display("FIGURE %s %0.2f (target %s %0.2f)%s", name, value, upper_bound ? "<=" : ">=", target,
-             missed ? " MISSED" : "");
+
+    // Build the line as a string, because a ternary of two literals pads the shorter with blanks
+    line = $sformatf("FIGURE %s %0.2f (target %s %0.2f)", name, value, upper_bound ? "<=" : ">=",
+                     target);
+    if (missed) line = {line, " MISSED"};
+    $display("%s", line);
     if (missed && figure_miss == "")
       figure_miss = $sformatf("%s %0.2f, target %0.2f", name, value, target);
   endtask
@@ -189,7 +199,6 @@ module kac_flow_tb #(
   fault_t faults[$];
   longint fault_epoch = 0;
   longint scrubs_known = 0;
-  int scrubs_extra_may = 0;
 
   function automatic bit fault_in_bucket(fault_t fault, int bucket0, int bucket1);
     return fault.way == 0 ? fault.bucket == bucket0 : fault.bucket == bucket1;
@@ -510,7 +519,7 @@ module kac_flow_tb #(
 
       // Record an accepted key
       if (key_valid && key_ready) begin
-        if (release_cycle < 0 || cycle - release_cycle < longint'(Buckets))
+        if (release_cycle < 0 || cycle - release_cycle < longint'(Buckets) + 1)
           fail($sformatf(
                "key accepted %0d cycles after reset, before the init sweep ended",
                cycle - release_cycle
@@ -1146,17 +1155,7 @@ module kac_flow_tb #(
     check_status(result, CmdInvalidate, bad_expect);
     if (result.outcome != OutDone) fail($sformatf("INVALIDATE outcome %0d", result.outcome));
 
-    // Whether a bad target slot counts as a scrub is open.
-    for (int idx = faults.size() - 1; idx >= 0; idx--) begin
-      if (faults[idx].slot_known && faults[idx].way == int'(pos.way) &&
-          faults[idx].bucket == int'(pos.bucket) && faults[idx].slot == int'(pos.slot)) begin
-        if (faults[idx].bad) begin
-          if (faults[idx].has_flow) ref_flows.delete(faults[idx].index);
-          scrubs_extra_may++;
-        end
-        faults.delete(idx);
-      end
-    end
+    // A bad target slot is a scrub like every other bad slot of the word
     faults_written(int'(pos.way), int'(pos.bucket));
     if (has_flow) ref_flows.delete(index);
     ref_busy_total += cycle - start;
@@ -1371,11 +1370,18 @@ module kac_flow_tb #(
   //--------------------------------------------------------------------------
   // Whole-table read-back
 
+  // The netlist keeps no RAM arrays, so a test that needs them fails there
   function automatic logic [FlowWordW-1:0] peek_word(int way, int bucket);
+`ifdef KAC_GATE
+    fail("the netlist has no RAM array to read");
+`endif
     return way == 0 ? dut.u_mem.g_way[0].u_ram.mem[bucket] : dut.u_mem.g_way[1].u_ram.mem[bucket];
   endfunction
 
   task automatic poke_word(input int way, input int bucket, input logic [FlowWordW-1:0] word);
+`ifdef KAC_GATE
+    fail("the netlist has no RAM array to write");
+`endif
     if (way == 0) dut.u_mem.g_way[0].u_ram.mem[bucket] = word;
     else dut.u_mem.g_way[1].u_ram.mem[bucket] = word;
   endtask
@@ -1395,7 +1401,7 @@ module kac_flow_tb #(
     return -1;
   endfunction
 
-  // Read back every slot, by READ in small builds and from the RAM arrays otherwise
+  // Read back every slot, by READ in small builds and on the netlist, from the RAM arrays otherwise
   task automatic exec_check_table();
     int seen[ref_index_t];
     ref_slot_t slot;
@@ -1405,7 +1411,11 @@ module kac_flow_tb #(
     logic [31:0] occupancy;
     int valid_slots, fault_idx, lost, extra;
     bit by_read;
+`ifdef KAC_GATE
+    by_read = 1'b1;
+`else
     by_read = Buckets <= ReadBackLimit;
+`endif
     valid_slots = 0;
     $display("[%0d] read-back of %0d slots %s, %0d flows in the model", cycle, Positions,
              by_read ? "by READ" : "from the RAMs", ref_count());
@@ -1631,7 +1641,7 @@ module kac_flow_tb #(
            ));
     reg_read(FlowRegScrubs, value);
     low  = int'(scrubs_known);
-    high = low + bad_outstanding(1'b1) + (scrubs_extra_may > 0 ? scrubs_extra_may : 0);
+    high = low + bad_outstanding(1'b1);
     if (int'(value) < low || int'(value) > high)
       fail($sformatf("SCRUBS %0d, expected %0d to %0d", value, low, high));
     reg_read(FlowRegOccupancy, value);
@@ -1654,7 +1664,6 @@ module kac_flow_tb #(
     faults.delete();
     fault_epoch++;
     scrubs_known = 0;
-    scrubs_extra_may = 0;
     close_window();
     foreach (table_window[t]) table_window[t] = 1'b0;
     foreach (stage_shadow[idx]) begin
@@ -1905,6 +1914,7 @@ module kac_flow_tb #(
 
   `include "kac_flow_tests.svh"
   `include "kac_flow_gen_tests.svh"
+  `include "kac_flow_cover_tests.svh"
 
   //--------------------------------------------------------------------------
   // Test selection
@@ -1939,6 +1949,7 @@ module kac_flow_tb #(
     run_directed_test(test_name, found);
     if (!found) begin
       run_gen_test(test_name, found);
+      if (!found) run_cover_test(test_name, found);
       if (!found) fail({"unknown test ", test_name});
     end
     finish_checks();

@@ -1010,7 +1010,8 @@
     for (int idx = 0; idx < 3; idx++)
       flip_bit(middle_way, chain.bucket[middle], chain.slots[middle][idx], $urandom_range(330, 0));
 
-    // Flip it after the search
+    // Flip it once the search has read the bucket after the middle one. The victim was taken
+    // by then, and the search does not read the middle bucket again.
     flipped = 1'b0;
     fork
       insert_expect(2, chain.new_key, 16'hC3C3, 16'h0C3C, 1'b0, OutInserted, result);
@@ -1018,11 +1019,11 @@
         forever begin
           @(posedge clk);
           if (dut.upd_req.valid && dut.upd_gnt && !dut.upd_req.write && !dut.upd_req.lock &&
-              dut.upd_req.way_en[middle_way] &&
-              int'(dut.upd_req.bucket[middle_way]) == chain.bucket[middle])
+              dut.upd_req.way_en[1-middle_way] &&
+              int'(dut.upd_req.bucket[1-middle_way]) == chain.bucket[middle+1])
             break;
         end
-        $display("[%0d] search read the middle bucket", cycle);
+        $display("[%0d] search read the bucket after the middle one", cycle);
 
         // The harness server is busy with the insertion, so the flip is made here.
         exec_flip(middle_way, chain.bucket[middle], victim_slot, $urandom_range(330, 0));
@@ -1035,7 +1036,7 @@
     expect_bad(result, 1'b1, "chain insertion past bad slots");
 
     // The move into the middle word scrubs its three bad slots. The victim's copy is bad in
-    // the next bucket, and the slot it left may or may not count as a scrub.
+    // the next bucket, and the slot it left is overwritten without a scrub.
     for (int idx = faults.size() - 1; idx >= 0; idx--) begin
       if (faults[idx].way == middle_way && faults[idx].bucket == chain.bucket[middle]) begin
         if (faults[idx].slot == victim_slot) begin
@@ -1050,10 +1051,11 @@
         end
       end
     end
-    scrubs_extra_may++;
     reg_read(FlowRegScrubs, scrubs);
     $display("[%0d] SCRUBS %0d after the chain, %0d for the bad slots it met", cycle, scrubs,
              scrubs_known);
+    if (scrubs != 32'(scrubs_known))
+      fail($sformatf("SCRUBS %0d after the chain, expected %0d", scrubs, scrubs_known));
     foreach (faults[idx]) faults[idx].moved_over = 1'b0;
     faults_settle();
     check_occupancy();
@@ -1151,46 +1153,80 @@
   task automatic test_init();
     cmd_result_t result;
     ref_key_t key;
-    longint released, answered;
+    longint released, answered, sweep_end;
     logic [31:0] data;
     logic [1:0] resp;
     int saved_delay;
     set_table(0, 1'b1, 16'h0C0C);
     key = fresh_key(0);
     saved_delay = u_axi.max_delay;
+    u_keys.stall_pct = 0;
     for (int round = 0; round < 2; round++) begin
       $display("[%0d] reset, then a key, a read and a command in the first cycle", cycle);
       u_axi.max_delay = 0;
       apply_reset(4);
       released = release_cycle;
-      set_table(0, 1'b1, 16'h0C0C);
+      sweep_end = released + longint'(Buckets) + 1;
+      u_keys.drive_time = $realtime;
       fork
         send_key(0, key);
         begin
-          reg_read_resp(FlowRegId, data, resp);
-          answered = cycle;
-          if (resp !== RespOkay || data !== FlowIdValue)
-            fail($sformatf("ID read during the init sweep: %08h response %0d", data, resp));
-          if (answered - released > longint'(Buckets) / 2)
-            fail($sformatf("ID read answered %0d cycles after reset", answered - released));
-        end
-        begin
-          if (round == 0) cmd_insert(0, key, 16'hAAAA, 16'h0AAA, 1'b0, result);
-          else cmd_flush_all(result);
-          if (cmd_aw_cycle - released > longint'(Buckets) / 2)
-            fail($sformatf("COMMAND accepted %0d cycles after reset", cmd_aw_cycle - released));
-          if (cmd_b_cycle - released < longint'(Buckets))
-            fail($sformatf("command answered %0d cycles after reset, within the sweep",
-                           cmd_b_cycle - released));
+          set_table(0, 1'b1, 16'h0C0C);
+          if (aw_accept_cycle != released)
+            fail($sformatf("TABLE write offered in the first cycle accepted %0d cycles after reset",
+                           aw_accept_cycle - released));
+          fork
+            begin
+              reg_read_resp(FlowRegId, data, resp);
+              answered = cycle;
+              if (resp !== RespOkay || data !== FlowIdValue)
+                fail($sformatf("ID read during the init sweep: %08h response %0d", data, resp));
+              if (answered - released > longint'(Buckets) / 2)
+                fail($sformatf("ID read answered %0d cycles after reset", answered - released));
+            end
+            begin
+              if (round == 0) cmd_insert(0, key, 16'hAAAA, 16'h0AAA, 1'b0, result);
+              else cmd_flush_all(result);
+              if (cmd_aw_cycle - released > longint'(Buckets) / 2)
+                fail($sformatf("COMMAND accepted %0d cycles after reset", cmd_aw_cycle - released));
+              if (cmd_b_cycle < sweep_end)
+                fail($sformatf("command answered %0d cycles after reset, within the sweep",
+                               cmd_b_cycle - released));
+            end
+          join
         end
       join
-      if (key_accept_cycle - released < longint'(Buckets))
-        fail($sformatf("key accepted %0d cycles after reset", key_accept_cycle - released));
+
+      // The key waits exactly for the end of the sweep
+      if (key_accept_cycle != sweep_end)
+        fail($sformatf("key offered in the first cycle accepted %0d cycles after reset, expected %0d",
+                       key_accept_cycle - released, sweep_end - released));
       wait_results();
       $display("[%0d] key accepted after %0d cycles, command answered after %0d", cycle,
                key_accept_cycle - released, cmd_b_cycle - released);
       u_axi.max_delay = saved_delay;
     end
+
+    // Offer a key and a command first in the cycle the sweep ends
+    $display("[%0d] reset, then a key and a command in the cycle the sweep ends", cycle);
+    u_axi.max_delay = 0;
+    apply_reset(4);
+    released = release_cycle;
+    sweep_end = released + longint'(Buckets) + 1;
+    set_table(0, 1'b1, 16'h0C0C);
+    stage_key(key);
+    stage_flow(0, 1'b0, '0, '0);
+    while (cycle != sweep_end) @(negedge clk);
+    u_keys.drive_time = $realtime;
+    fork
+      send_key(0, key);
+      cmd_search(0, key, result);
+    join
+    if (key_accept_cycle != sweep_end || cmd_aw_cycle != sweep_end)
+      fail($sformatf("key and command offered %0d cycles after reset accepted after %0d and %0d",
+                     sweep_end - released, key_accept_cycle - released, cmd_aw_cycle - released));
+    u_axi.max_delay = saved_delay;
+    wait_results();
     check_table();
   endtask
 
@@ -1421,6 +1457,1116 @@
   endtask
 
   //--------------------------------------------------------------------------
+  // Aging step cadence
+
+  localparam int CadenceFlows = 40;
+  localparam longint CadencePeriod = 32;
+  localparam int CadenceRmw = 8;
+  localparam int CadenceSlack = 4;
+
+  bit cadence_on = 1'b0;
+  int cadence_flow = -1;
+  int cadence_key_flow[$];
+  longint cadence_key_cycle[$];
+  longint cadence_last_hit[CadenceFlows];
+  longint cadence_first_miss[CadenceFlows];
+
+  // Pair each result with the flow and acceptance cycle of its key
+  always @(posedge clk) begin
+    int flow;
+    longint accepted;
+    if (rst_n && cadence_on) begin
+      if (res_valid && res_ready && cadence_key_flow.size() > 0) begin
+        flow = cadence_key_flow.pop_front();
+        accepted = cadence_key_cycle.pop_front();
+        if (res_hit) begin
+          if (accepted > cadence_last_hit[flow]) cadence_last_hit[flow] = accepted;
+        end else if (cadence_first_miss[flow] < 0 || accepted < cadence_first_miss[flow]) begin
+          cadence_first_miss[flow] = accepted;
+        end
+      end
+      if (key_valid && key_ready) begin
+        cadence_key_flow.push_back(cadence_flow);
+        cadence_key_cycle.push_back(cycle);
+      end
+    end
+  end
+
+  task automatic test_age_cadence();
+    cmd_result_t result;
+    ref_lookup_t flows[CadenceFlows];
+    int index[CadenceFlows];
+    bit used[int];
+    ref_key_t key;
+    int bucket0, bucket1, order[$], step, first, last;
+    longint enabled, low, high, flow_low, flow_high, deadline;
+    real spacing;
+    setup_tables();
+
+    // Place one idle flow on each of 40 distinct bucket indices
+    for (int idx = 0; idx < CadenceFlows; idx++) begin
+      do begin
+        key = fresh_key(0);
+        key_buckets(0, key, bucket0, bucket1);
+      end while (used.exists(bucket0) || used.exists(bucket1));
+      insert_expect(0, key, 16'h0CAD, 16'h0C00 + 16'(idx), 1'b0, OutInserted, result);
+      index[idx] = int'(result.pos.bucket);
+      used[index[idx]] = 1'b1;
+      flows[idx] = '{0, key};
+      cadence_last_hit[idx] = -1;
+      cadence_first_miss[idx] = -1;
+    end
+    for (int idx = 0; idx < CadenceFlows; idx++) order.push_back(idx);
+    order.sort() with (index[item]);
+
+    // Look up the flow of the next index back to back until its step evicts it
+    u_keys.stall_pct = 0;
+    u_sink.mode = u_sink.SinkAlways;
+    cadence_on = 1'b1;
+    start_evict_poller(200);
+    set_age_period(CadencePeriod);
+    set_aging(1'b1, 1);
+    enabled = aw_accept_cycle;
+    $display("[%0d] aging enabled at cycle %0d, period %0d, limit 1", cycle, enabled,
+             CadencePeriod);
+    foreach (order[rank]) begin
+      step = index[order[rank]] + 1;
+      deadline = enabled + longint'(step + 2) * 2 * CadencePeriod + 200;
+      cadence_flow = order[rank];
+      while (cadence_first_miss[order[rank]] < 0) begin
+        send_key(flows[order[rank]].table_id, flows[order[rank]].key);
+        if (cycle > deadline)
+          fail($sformatf("flow at index %0d not evicted by cycle %0d", index[order[rank]],
+                         deadline));
+      end
+    end
+    wait_results();
+    cadence_on = 1'b0;
+    stop_evict_poller();
+    set_aging(1'b0, 1);
+    poll_evictions();
+
+    // Estimate the spacing of the steps from the first and last flows
+    first = order[0];
+    last = order[CadenceFlows-1];
+    spacing = real'(cadence_first_miss[last] - cadence_first_miss[first]) /
+        real'(index[last] - index[first]);
+    $display("[%0d] steps at indices %0d to %0d came about %0.2f cycles apart", cycle,
+             index[first], index[last], spacing);
+
+    // Fit one offset to every flow's window. The step at index i is taken at
+    // enabled + (i + 1) x period + offset, and its write lands within eight cycles, between
+    // the reads of the last hit and of the first miss.
+    low  = -1_000_000;
+    high = 1_000_000;
+    foreach (order[rank]) begin
+      step = index[order[rank]] + 1;
+      if (cadence_last_hit[order[rank]] < 0) fail("a flow was never hit before its step");
+      flow_low = cadence_last_hit[order[rank]] - CadenceRmw - CadenceSlack - enabled -
+          longint'(step) * CadencePeriod;
+      flow_high = cadence_first_miss[order[rank]] + CadenceSlack - enabled -
+          longint'(step) * CadencePeriod;
+      $display("[%0d] index %0d: last hit accepted at %0d, first miss at %0d, offset %0d to %0d",
+               cycle, index[order[rank]], cadence_last_hit[order[rank]],
+               cadence_first_miss[order[rank]], flow_low, flow_high);
+      if (flow_low > low) low = flow_low;
+      if (flow_high < high) high = flow_high;
+      if (low > high)
+        fail($sformatf(
+             "the step at index %0d leaves no common offset: steps came %0.2f cycles apart, not %0d",
+             index[order[rank]],
+             spacing,
+             CadencePeriod
+             ));
+    end
+    $display("[%0d] %0d steps fit one cadence of %0d cycles, offset %0d to %0d", cycle,
+             index[order[CadenceFlows-1]] + 1, CadencePeriod, low, high);
+    if (high < -longint'(CadencePeriod) / 2 || low > longint'(CadencePeriod) / 2)
+      fail($sformatf("the first step is %0d to %0d cycles off its period after the enable", low,
+                     high));
+    check_table();
+  endtask
+
+  //--------------------------------------------------------------------------
+  // Split write address and data
+
+  bit split_watch = 1'b0;
+  bit split_cmd_busy = 1'b0;
+  longint split_aw_first = -1;
+  longint split_w_first = -1;
+  int split_seen[3];
+
+  // A write must be taken in the first cycle that holds both its address and its data
+  always @(posedge clk) begin
+    if (rst_n && split_watch) begin
+      if (awvalid && split_aw_first < 0) split_aw_first = cycle;
+      if (wvalid && split_w_first < 0) split_w_first = cycle;
+      if (awvalid && awready) begin
+        if (!split_cmd_busy &&
+            cycle != (split_aw_first > split_w_first ? split_aw_first : split_w_first))
+          fail($sformatf(
+               "write 0x%03h accepted at cycle %0d, address offered at %0d and data at %0d",
+               awaddr,
+               cycle,
+               split_aw_first,
+               split_w_first
+               ));
+        if (split_aw_first < split_w_first) split_seen[0]++;
+        else if (split_w_first < split_aw_first) split_seen[1]++;
+        else split_seen[2]++;
+        split_aw_first = -1;
+        split_w_first  = -1;
+        if (awaddr == FlowRegCommand) split_cmd_busy = 1'b1;
+      end
+      if (bvalid && bready) split_cmd_busy = 1'b0;
+    end
+  end
+
+  task automatic test_axi_split();
+    cmd_result_t result;
+    ref_key_t key;
+    int delays[8][2] = '{'{0, 3}, '{3, 0}, '{0, 0}, '{1, 6}, '{6, 1}, '{2, 2}, '{0, 1}, '{1, 0}};
+    setup_tables();
+    split_watch = 1'b1;
+    foreach (delays[round]) begin
+      u_axi.aw_delay_set = delays[round][0];
+      u_axi.w_delay_set  = delays[round][1];
+      $display("[%0d] address after %0d cycles, data after %0d", cycle, delays[round][0],
+               delays[round][1]);
+
+      // Settings, staging registers and commands
+      set_table(round % FlowTables, round % 2 == 0, 16'hA000 + 16'(round));
+      reg_expect(table_reg(round % FlowTables), (32'hA000 + 32'(round)) << TableActionLsb |
+                 32'(round % 2 == 0));
+      key = fresh_key(round % FlowTables);
+      insert_expect(round % FlowTables, key, 16'h5100 + 16'(round), 16'h0510 + 16'(round), 1'b0,
+                    OutInserted, result);
+      cmd_search(round % FlowTables, key, result);
+      expect_outcome(result, OutFound, "SEARCH after split writes");
+      lookup_expect(round % FlowTables, key, 1'b1, 16'h0510 + 16'(round), 1'b0);
+      cmd_raw(32'hF, RespSlverr, result);
+      if (round % 3 == 0) begin
+        cmd_delete(round % FlowTables, key, result);
+        expect_outcome(result, OutDeleted, "DELETE after split writes");
+      end
+    end
+
+    // Random delays on both channels
+    u_axi.aw_delay_set = -1;
+    u_axi.w_delay_set = -1;
+    u_axi.split_writes = 1'b1;
+    u_axi.max_delay = 6;
+    for (int idx = 0; idx < 40; idx++) begin
+      key = fresh_key(idx % FlowTables);
+      insert_expect(idx % FlowTables, key, 16'(idx), 16'h0600 + 16'(idx), 1'b0, OutInserted,
+                    result);
+    end
+    split_watch = 1'b0;
+    u_axi.split_writes = 1'b0;
+    $display("[%0d] writes with the address first %0d, the data first %0d, both at once %0d",
+             cycle, split_seen[0], split_seen[1], split_seen[2]);
+    if (split_seen[0] == 0 || split_seen[1] == 0 || split_seen[2] == 0)
+      fail("a split of address and data was never offered");
+    check_table();
+  endtask
+
+  //--------------------------------------------------------------------------
+  // Refreshes meeting a cuckoo path
+
+  typedef struct {
+    longint     cycle;
+    bit         write;
+    bit         lock;
+    logic [1:0] way_en;
+    int         bucket0;
+    int         bucket1;
+  } access_t;
+
+  access_t path_log[$];
+  bit path_watch = 1'b0;
+  bit path_done = 1'b0;
+  kac_flow_pos_t path_slot;
+  bit path_slot_watch = 1'b0;
+  longint path_slot_cleared = -1;
+
+  // Log the engine's granted accesses during a command, and the first cycle in which a watched
+  // bad slot is no longer bad
+  always @(posedge clk) begin
+    ref_slot_t slot;
+    if (rst_n && path_watch && dut.upd_req.valid && dut.upd_gnt)
+      path_log.push_back('{cycle, dut.upd_req.write, dut.upd_req.lock, dut.upd_req.way_en,
+                           int'(dut.upd_req.bucket[0]), int'(dut.upd_req.bucket[1])});
+    if (rst_n && path_slot_watch && path_slot_cleared < 0) begin
+      slot = peek_slot(path_slot);
+      if (!slot.valid || slot.clean) path_slot_cleared = cycle;
+    end
+  end
+
+  function automatic int access_bucket(access_t access, int way);
+    return way == 0 ? access.bucket0 : access.bucket1;
+  endfunction
+
+  // Search reads have no lock, refreshes lock one way and moves lock both
+  function automatic bit is_search_read(access_t access, int way, int bucket);
+    return !access.write && !access.lock && access.way_en[way] &&
+        (bucket < 0 || access_bucket(access, way) == bucket);
+  endfunction
+
+  function automatic bit is_refresh(access_t access, int way, int bucket);
+    return !access.write && access.lock && access.way_en == 2'(1 << way) &&
+        access_bucket(access, way) == bucket;
+  endfunction
+
+  function automatic bit is_move_read(access_t access);
+    return !access.write && access.lock && access.way_en == 2'b11;
+  endfunction
+
+  // Wait for a search read in a way, of one bucket or of any (-1), after a cycle. Returns -1
+  // when the command ends first.
+  task automatic wait_search(input int way, input int bucket, input longint after,
+                             output longint at, output int found_bucket);
+    int scanned;
+    at = -1;
+    found_bucket = -1;
+    scanned = 0;
+    forever begin
+      for (; scanned < path_log.size(); scanned++) begin
+        if (path_log[scanned].cycle > after && is_search_read(path_log[scanned], way, bucket))
+        begin
+          at = path_log[scanned].cycle;
+          found_bucket = access_bucket(path_log[scanned], way);
+          return;
+        end
+      end
+      if (path_done) return;
+      @(posedge clk);
+    end
+  endtask
+
+  task automatic wait_move(input longint after, output longint at);
+    int scanned;
+    at = -1;
+    scanned = 0;
+    forever begin
+      for (; scanned < path_log.size(); scanned++) begin
+        if (path_log[scanned].cycle > after && is_move_read(path_log[scanned])) begin
+          at = path_log[scanned].cycle;
+          return;
+        end
+      end
+      if (path_done) return;
+      @(posedge clk);
+    end
+  endtask
+
+  function automatic longint last_search_read();
+    longint at;
+    at = -1;
+    foreach (path_log[idx]) if (is_search_read(path_log[idx], 0, -1) ||
+                                is_search_read(path_log[idx], 1, -1))
+      at = path_log[idx].cycle;
+    return at;
+  endfunction
+
+  // Move reads after a cycle, in order
+  function automatic void move_reads(longint after, output longint reads[$]);
+    reads.delete();
+    foreach (path_log[idx])
+      if (path_log[idx].cycle > after && is_move_read(path_log[idx]))
+        reads.push_back(path_log[idx].cycle);
+  endfunction
+
+  function automatic int refreshes_between(int way, int bucket, longint after, longint limit);
+    int count;
+    count = 0;
+    foreach (path_log[idx])
+      if (is_refresh(path_log[idx], way, bucket) && path_log[idx].cycle > after &&
+          (limit < 0 || path_log[idx].cycle < limit))
+        count++;
+    return count;
+  endfunction
+
+  // Hit flows again and again until the command ends
+  task automatic hit_until_done(input ref_index_t flows[$]);
+    while (!path_done) begin
+      foreach (flows[idx])
+        if (!path_done) send_key(ref_index_table(flows[idx]), ref_index_key(flows[idx]));
+    end
+  endtask
+
+  // Age every flow once, then stop aging so that ages stay above zero
+  task automatic age_once();
+    set_age_period(16);
+    set_aging(1'b1, 7);
+    wait_cycles(2 * Buckets * 20);
+    set_aging(1'b0, 7);
+    wait_cycles(64);
+  endtask
+
+  // Wait until no refresh is queued
+  task automatic drain_refreshes();
+    while (dut.refresh_count != 0) @(posedge clk);
+    wait_cycles(20);
+  endtask
+
+  function automatic int pos_index(kac_flow_pos_t pos);
+    return (int'(pos.way) * Buckets + int'(pos.bucket)) * FlowSlots + int'(pos.slot);
+  endfunction
+
+  function automatic void snapshot_slots(output ref_slot_t slots[]);
+    slots = new[Positions];
+    for (int way = 0; way < FlowWays; way++)
+      for (int bucket = 0; bucket < Buckets; bucket++)
+        for (int slot = 0; slot < FlowSlots; slot++)
+          slots[pos_index(make_pos(way, bucket, slot))] = peek_slot(make_pos(way, bucket, slot));
+  endfunction
+
+  function automatic bit same_flow(ref_slot_t a, ref_slot_t b);
+    if (a.valid != b.valid) return 1'b0;
+    if (!a.valid) return 1'b1;
+    return a.clean == b.clean && a.table_id == b.table_id && a.key == b.key &&
+        a.flow_id == b.flow_id && a.action == b.action && a.static_flow == b.static_flow;
+  endfunction
+
+  function automatic string slot_text(ref_slot_t slot);
+    if (!slot.valid) return $sformatf("empty (copies %03b)", slot.valid_copies);
+    return $sformatf("table %0d flow %04h, %s, age %0d, copies %03b", slot.table_id,
+                     slot.flow_id, slot.clean ? "clean" : "bad", slot.age, slot.valid_copies);
+  endfunction
+
+  function automatic int first_slot_of(ref_slot_t snap[], int way, int bucket, bit valid);
+    for (int slot = 0; slot < FlowSlots; slot++)
+      if (snap[pos_index(make_pos(way, bucket, slot))].valid == valid) return slot;
+    return -1;
+  endfunction
+
+  // Print a bucket before the command and now
+  function automatic void show_bucket(ref_slot_t snap[], int way, int bucket);
+    kac_flow_pos_t pos;
+    for (int slot = 0; slot < FlowSlots; slot++) begin
+      pos = make_pos(way, bucket, slot);
+      $display("  %s: %s, now %s", pos_text(pos), slot_text(snap[pos_index(pos)]),
+               slot_text(peek_slot(pos)));
+    end
+  endfunction
+
+  // Check the table after a path of two victims from bucket A of way 0. The first victim
+  // must hold the exit flow's old slot, the exit flow must be a bad copy with age 0 in the free
+  // slot, the new flow must hold the first victim's slot, an optional cleared slot must be all
+  // zeros, and no other slot may hold another flow than before.
+  function automatic void check_two_moves(cmd_result_t result, ref_slot_t snap[],
+                                          int bucket_a, kac_flow_pos_t exit_old,
+                                          kac_flow_pos_t exit_new, int parity_bit,
+                                          ref_index_t newcomer, bit has_cleared,
+                                          kac_flow_pos_t cleared);
+    ref_slot_t first, now, exit_flow, want;
+    kac_flow_pos_t pos;
+    int skip[int];
+    if (result.outcome != OutInserted || result.moves != 2 || result.pos.way != 0 ||
+        int'(result.pos.bucket) != bucket_a)
+      fail($sformatf(
+           "INSERT gave outcome %0d, %0d moves at %s, expected inserted with 2 moves in bucket %0d of way 0",
+           result.outcome, result.moves, pos_text(result.pos), bucket_a));
+    first = snap[pos_index(result.pos)];
+    exit_flow = snap[pos_index(exit_old)];
+    if (!first.valid || !first.clean)
+      fail($sformatf("new flow placed at %s, which held %s", pos_text(result.pos),
+                     slot_text(first)));
+    if (snap[pos_index(exit_new)].valid)
+      fail($sformatf("free slot %s held a flow before the command", pos_text(exit_new)));
+
+    // The new flow in the first victim's slot
+    now = peek_slot(result.pos);
+    if (!now.valid || !now.clean || now.valid_copies != 3'b111 ||
+        ref_index(int'(now.table_id), now.key) != newcomer)
+      fail($sformatf("slot %s holds %s, not the new flow", pos_text(result.pos), slot_text(now)));
+
+    // The first victim in the slot that the exit flow left
+    now = peek_slot(exit_old);
+    if (!same_flow(now, first) || now.valid_copies != 3'b111 || now.age != 0)
+      fail($sformatf("slot %s holds %s, expected the first victim (table %0d flow %04h) with age 0",
+                     pos_text(exit_old), slot_text(now), first.table_id, first.flow_id));
+
+    // The exit flow copied bad into the free slot that the search found
+    now = peek_slot(exit_new);
+    want = exit_flow;
+    want.clean = 1'b0;
+    want.body_parity = exit_flow.body_parity ^ (11'h1 << (parity_bit - int'(RefParityLsb)));
+    if (!same_flow(now, want) || now.valid_copies != 3'b111 || now.age != 0 ||
+        now.age_parity != 1'b0 || now.body_parity != want.body_parity)
+      fail($sformatf(
+           "slot %s holds %s with body parity %03h, expected the exit flow (table %0d flow %04h) bad with body parity %03h and age 0",
+           pos_text(exit_new), slot_text(now), now.body_parity, exit_flow.table_id,
+           exit_flow.flow_id, want.body_parity));
+    if (has_cleared && !ref_slot_zero(peek_slot(cleared)))
+      fail($sformatf("bad slot %s off the path holds %s, expected all zeros", pos_text(cleared),
+                     slot_text(peek_slot(cleared))));
+
+    // Every other slot as before, ages apart
+    skip[pos_index(result.pos)] = 1;
+    skip[pos_index(exit_old)] = 1;
+    skip[pos_index(exit_new)] = 1;
+    if (has_cleared) skip[pos_index(cleared)] = 1;
+    for (int way = 0; way < FlowWays; way++)
+      for (int bucket = 0; bucket < Buckets; bucket++)
+        for (int slot = 0; slot < FlowSlots; slot++) begin
+          pos = make_pos(way, bucket, slot);
+          if (skip.exists(pos_index(pos))) continue;
+          if (!same_flow(peek_slot(pos), snap[pos_index(pos)]))
+            fail($sformatf("slot %s off the path changed from %s to %s", pos_text(pos),
+                           slot_text(snap[pos_index(pos)]), slot_text(peek_slot(pos))));
+        end
+  endfunction
+
+  // Move the fault of a copied bad victim to its new slot
+  function automatic void fault_follows(kac_flow_pos_t from, kac_flow_pos_t to);
+    foreach (faults[idx]) begin
+      if (faults[idx].way == int'(from.way) && faults[idx].bucket == int'(from.bucket) &&
+          faults[idx].slot == int'(from.slot)) begin
+        faults[idx].way = int'(to.way);
+        faults[idx].bucket = int'(to.bucket);
+        faults[idx].slot = int'(to.slot);
+        faults[idx].slot_known = 1'b1;
+        faults[idx].moved_over = 1'b0;
+        return;
+      end
+    end
+    fail($sformatf("no fault recorded at %s", pos_text(from)));
+  endfunction
+
+  // Count a fault as scrubbed and drop it
+  function automatic void fault_cleared(kac_flow_pos_t pos);
+    for (int idx = faults.size() - 1; idx >= 0; idx--) begin
+      if (faults[idx].way == int'(pos.way) && faults[idx].bucket == int'(pos.bucket) &&
+          faults[idx].slot == int'(pos.slot)) begin
+        fault_scrubbed(idx);
+        faults.delete(idx);
+        return;
+      end
+    end
+    fail($sformatf("no fault recorded at %s", pos_text(pos)));
+  endfunction
+
+  // The moved bad copy misses with the parity flag until a write of its bucket clears it
+  task automatic scrub_moved_copy(input ref_index_t flow, input kac_flow_pos_t pos);
+    cmd_result_t result;
+    logic [31:0] scrubs_before, occupancy_before;
+    lookup_expect(ref_index_table(flow), ref_index_key(flow), 1'b0, 16'h0000, 1'b1);
+    reg_read(FlowRegScrubs, scrubs_before);
+    reg_read(FlowRegOccupancy, occupancy_before);
+    cmd_delete(ref_index_table(flow), ref_index_key(flow), result);
+    expect_outcome(result, OutNotFound, "DELETE of the bad moved victim");
+    expect_bad(result, 1'b1, "DELETE of the bad moved victim");
+    reg_expect(FlowRegScrubs, scrubs_before + 1);
+    reg_expect(FlowRegScrubPos, (32'h1 << PosValidBit) | pos_word(pos));
+    reg_expect(FlowRegOccupancy, occupancy_before - 1);
+    lookup_expect(ref_index_table(flow), ref_index_key(flow), 1'b0, 16'h0000, 1'b0);
+  endtask
+
+  // A refresh of the start bucket never scrubs the first victim's slot while the search runs.
+  // The four flows of bucket A each go to their own full bucket X, so the first search read
+  // of way 1 names the first victim. The flows of every X go to Z, whose pair with W is full,
+  // so the search ends full. Once it reads way 0 again, the first victim's slot is made bad
+  // and the other flows of A are hit, so that their refreshes meet the path.
+  task automatic test_refresh_search();
+    cmd_result_t result;
+    ref_key_t newcomer;
+    ref_index_t start_flows[$], others[$], newcomer_index;
+    ref_slot_t snap[];
+    fault_t saved_fault;
+    ref_flow_t saved_flow;
+    kac_flow_pos_t victim_pos;
+    int table_id, bucket_a, bucket_z, bucket_w, bucket_c, victim, found_bucket, met, met_rounds;
+    int after_end, bucket_x[FlowSlots];
+    int picked[$];
+    logic [31:0] scrubs_before, scrubs_after, occupancy_before, occupancy_after;
+    longint victim_at, flip_at, last_read;
+    bit scrubbed;
+    setup_tables();
+    table_id = 5;
+    met_rounds = 0;
+    after_end = 0;
+    for (int round = 0; round < 16; round++) begin
+      cmd_flush_all(result);
+
+      // Draw distinct buckets: A and Z in way 0, four X, W and C in way 1
+      bucket_a = $urandom_range(Buckets - 1, 0);
+      do bucket_z = $urandom_range(Buckets - 1, 0); while (bucket_z == bucket_a);
+      picked.delete();
+      for (int idx = 0; idx < FlowSlots + 2; idx++) begin
+        do bucket_w = $urandom_range(Buckets - 1, 0); while (bucket_w inside {picked});
+        picked.push_back(bucket_w);
+      end
+      foreach (bucket_x[idx]) bucket_x[idx] = picked[idx];
+      bucket_w = picked[FlowSlots];
+      bucket_c = picked[FlowSlots+1];
+
+      // Fill Z and W, each X, A with one flow for each X, and C
+      for (int idx = 0; idx < 2 * FlowSlots; idx++)
+        insert_expect(table_id, key_for(table_id, bucket_z, bucket_w), 16'(idx),
+                      16'h0700 + 16'(idx), 1'b0, OutInserted, result);
+      foreach (bucket_x[x])
+        for (int idx = 0; idx < FlowSlots; idx++) begin
+          insert_expect(table_id, key_for(table_id, bucket_z, bucket_x[x]), 16'(idx),
+                        16'h0710 + 16'(x * FlowSlots + idx), 1'b0, OutInserted, result);
+          if (result.pos.way != 1 || int'(result.pos.bucket) != bucket_x[x])
+            fail($sformatf("flow of X placed at %s", pos_text(result.pos)));
+        end
+      start_flows.delete();
+      foreach (bucket_x[x]) begin
+        newcomer = key_for(table_id, bucket_a, bucket_x[x]);
+        insert_expect(table_id, newcomer, 16'(x), 16'h0730 + 16'(x), 1'b0, OutInserted, result);
+        if (result.pos != make_pos(0, bucket_a, x))
+          fail($sformatf("flow of A placed at %s", pos_text(result.pos)));
+        start_flows.push_back(ref_index(table_id, ref_masked(table_id, newcomer)));
+      end
+      for (int idx = 0; idx < FlowSlots; idx++)
+        insert_expect(table_id, key_for(table_id, bucket_a, bucket_c), 16'(idx),
+                      16'h0740 + 16'(idx), 1'b0, OutInserted, result);
+      newcomer = key_for(table_id, bucket_a, bucket_c);
+      newcomer_index = ref_index(table_id, ref_masked(table_id, newcomer));
+      age_once();
+      wait_results();
+      reg_read(FlowRegScrubs, scrubs_before);
+      reg_read(FlowRegOccupancy, occupancy_before);
+      snapshot_slots(snap);
+
+      // Make the first victim's slot bad once the search has left A, then hit the rest of A
+      path_log.delete();
+      path_done = 1'b0;
+      path_watch = 1'b1;
+      path_slot_cleared = -1;
+      victim = -1;
+      flip_at = -1;
+      u_keys.stall_pct = 0;
+      fork
+        begin
+          cmd_insert(table_id, newcomer, 16'h7777, 16'h0777, 1'b0, result);
+          path_done = 1'b1;
+        end
+        begin
+          wait_search(1, -1, 0, victim_at, found_bucket);
+          foreach (bucket_x[x]) if (bucket_x[x] == found_bucket) victim = x;
+          if (victim >= 0) wait_search(0, -1, victim_at, flip_at, found_bucket);
+          if (victim >= 0 && flip_at >= 0) begin
+            victim_pos = make_pos(0, bucket_a, victim);
+            exec_flip(0, bucket_a, victim, $urandom_range(int'(RefValidLsb) - 1, 0));
+            flip_at = cycle;
+            saved_fault = faults[$];
+            saved_flow = ref_flows[start_flows[victim]];
+            path_slot = victim_pos;
+            path_slot_watch = 1'b1;
+            others.delete();
+            foreach (start_flows[idx]) if (idx != victim) others.push_back(start_flows[idx]);
+            hit_until_done(others);
+          end
+        end
+      join
+      path_watch = 1'b0;
+      wait_results();
+      drain_refreshes();
+      path_slot_watch = 1'b0;
+      if (victim < 0) fail("the first search read of way 1 was not a bucket of a flow of A");
+      if (flip_at < 0) fail("the search never went on from the first victim's other bucket");
+
+      // Nothing may scrub the victim's slot until the search has read its last bucket
+      last_read = last_search_read();
+      met = refreshes_between(0, bucket_a, flip_at, last_read);
+      scrubbed = path_slot_cleared >= 0;
+      $display(
+          "[%0d] round %0d: slot %0d of bucket %0d made bad at %0d, %0d refreshes of A before the last search read at %0d, %0d after, slot %s",
+          cycle, round, victim, bucket_a, flip_at, met, last_read,
+          refreshes_between(0, bucket_a, last_read, -1),
+          scrubbed ? $sformatf("cleared at %0d", path_slot_cleared) : "still bad");
+      if (scrubbed && path_slot_cleared <= last_read)
+        fail($sformatf(
+             "slot %s of the first victim was cleared at %0d, before the last search read at %0d",
+             pos_text(victim_pos), path_slot_cleared, last_read));
+      expect_outcome(result, OutFull, "INSERT with every slot of the path buckets held");
+      if (met > 0) met_rounds++;
+      if (scrubbed) after_end++;
+
+      // One scrub at most, by a refresh after the search, and no other slot changed
+      reg_read(FlowRegScrubs, scrubs_after);
+      reg_read(FlowRegOccupancy, occupancy_after);
+      if (scrubs_after != scrubs_before + 32'(scrubbed) ||
+          occupancy_after != occupancy_before - 32'(scrubbed))
+        fail($sformatf(
+             "SCRUBS went from %0d to %0d and OCCUPANCY from %0d to %0d, with the bad slot %s",
+             scrubs_before, scrubs_after, occupancy_before, occupancy_after,
+             scrubbed ? "cleared" : "kept"));
+      for (int way = 0; way < FlowWays; way++)
+        for (int bucket = 0; bucket < Buckets; bucket++)
+          for (int slot = 0; slot < FlowSlots; slot++) begin
+            if (make_pos(way, bucket, slot) == victim_pos) continue;
+            if (!same_flow(peek_slot(make_pos(way, bucket, slot)),
+                           snap[pos_index(make_pos(way, bucket, slot))]))
+              fail($sformatf("slot %s changed by a full insertion", pos_text(make_pos(way, bucket,
+                                                                                    slot))));
+          end
+
+      // The command's own write of A took the fault off the list, so restore a slot still bad
+      // and clear it here
+      if (!scrubbed) begin
+        if (!(peek_slot(victim_pos).valid && !peek_slot(victim_pos).clean))
+          fail($sformatf("slot %s is neither bad nor cleared", pos_text(victim_pos)));
+        faults.push_back(saved_fault);
+        ref_flows[start_flows[victim]] = saved_flow;
+        scrubs_known--;
+        cmd_invalidate(victim_pos, result);
+        expect_bad(result, 1'b1, "INVALIDATE of the kept bad slot");
+        reg_expect(FlowRegScrubs, scrubs_after + 1);
+        reg_expect(FlowRegScrubPos, (32'h1 << PosValidBit) | pos_word(victim_pos));
+        reg_expect(FlowRegOccupancy, occupancy_after - 1);
+      end
+      check_table();
+    end
+    $display(
+        "[%0d] refreshes of A met the bad path slot during the search in %0d rounds, slot cleared after the command in %0d",
+        cycle, met_rounds, after_end);
+    if (met_rounds == 0) fail("no refresh of A came between the flip and the end of the search");
+  endtask
+
+  // A victim that turns bad after the search is still moved, bad. The path has two victims:
+  // any flow of bucket A, whose flows all go to the full bucket B, then the exit flow of B,
+  // the only one whose other bucket Y has room. The exit flow is made bad once the search has
+  // read Y, and hits on the other flows of B post refreshes of B around the moves. The hits
+  // start early enough in some rounds that refreshes are still queued when the flip comes.
+  task automatic test_refresh_moves();
+    cmd_result_t result;
+    ref_key_t key, newcomer;
+    ref_index_t others[$], first_other[$], exit_index, newcomer_index;
+    ref_slot_t snap[];
+    kac_flow_pos_t exit_old, exit_new;
+    int table_id, bucket_a, bucket_b, bucket_y, bucket_z, bucket_x, bucket_v, bucket_c;
+    int exit_slot, hole, parity_bit, early, between, timing, found_bucket;
+    logic [31:0] scrubs_before, occupancy_before;
+    longint flip_at, start_at, reads[$];
+    int picked[$];
+    setup_tables();
+    table_id = 6;
+    early = 0;
+    between = 0;
+    for (int round = 0; round < 24; round++) begin
+      cmd_flush_all(result);
+      timing = round % 4;
+
+      // Draw distinct buckets: A, Z and Y in way 0, B, X, V and C in way 1
+      picked.delete();
+      for (int idx = 0; idx < 3; idx++) begin
+        do bucket_a = $urandom_range(Buckets - 1, 0); while (bucket_a inside {picked});
+        picked.push_back(bucket_a);
+      end
+      bucket_a = picked[0];
+      bucket_z = picked[1];
+      bucket_y = picked[2];
+      picked.delete();
+      for (int idx = 0; idx < 4; idx++) begin
+        do bucket_b = $urandom_range(Buckets - 1, 0); while (bucket_b inside {picked});
+        picked.push_back(bucket_b);
+      end
+      bucket_b = picked[0];
+      bucket_x = picked[1];
+      bucket_v = picked[2];
+      bucket_c = picked[3];
+
+      // Fill Z and Y with their partners, then B with the exit flow at a random slot
+      for (int idx = 0; idx < 2 * FlowSlots; idx++) begin
+        insert_expect(table_id, key_for(table_id, bucket_z, bucket_x), 16'(idx),
+                      16'h0800 + 16'(idx), 1'b0, OutInserted, result);
+        insert_expect(table_id, key_for(table_id, bucket_y, bucket_v), 16'(idx),
+                      16'h0810 + 16'(idx), 1'b0, OutInserted, result);
+      end
+      exit_slot = $urandom_range(FlowSlots - 1, 0);
+      others.delete();
+      for (int idx = 0; idx < FlowSlots; idx++) begin
+        key = key_for(table_id, idx == exit_slot ? bucket_y : bucket_z, bucket_b);
+        insert_expect(table_id, key, 16'(idx), 16'h0820 + 16'(idx), 1'b0, OutInserted, result);
+        if (result.pos.way != 1 || int'(result.pos.slot) != idx)
+          fail($sformatf("flow of B placed at %s", pos_text(result.pos)));
+        if (idx != exit_slot) others.push_back(ref_index(table_id, ref_masked(table_id, key)));
+        else exit_index = ref_index(table_id, ref_masked(table_id, key));
+      end
+      for (int idx = 0; idx < FlowSlots; idx++) begin
+        insert_expect(table_id, key_for(table_id, bucket_a, bucket_b), 16'(idx),
+                      16'h0830 + 16'(idx), 1'b0, OutInserted, result);
+        insert_expect(table_id, key_for(table_id, bucket_a, bucket_c), 16'(idx),
+                      16'h0840 + 16'(idx), 1'b0, OutInserted, result);
+      end
+
+      // Open one slot in Y
+      hole = $urandom_range(FlowSlots - 1, 0);
+      cmd_invalidate(make_pos(0, bucket_y, hole), result);
+      newcomer = key_for(table_id, bucket_a, bucket_c);
+      newcomer_index = ref_index(table_id, ref_masked(table_id, newcomer));
+      exit_old = make_pos(1, bucket_b, exit_slot);
+      exit_new = make_pos(0, bucket_y, hole);
+      age_once();
+      wait_results();
+      reg_read(FlowRegScrubs, scrubs_before);
+      reg_read(FlowRegOccupancy, occupancy_before);
+      snapshot_slots(snap);
+
+      // Make the exit flow bad once the search has read Y. The hits on the rest of B start at
+      // the first search read of B, at the first search read of way 0, at the flip or at the
+      // first move.
+      path_log.delete();
+      path_done = 1'b0;
+      path_watch = 1'b1;
+      flip_at = -1;
+      start_at = -1;
+      parity_bit = int'(RefParityLsb) + $urandom_range(10, 0);
+      u_keys.stall_pct = 0;
+      fork
+        begin
+          cmd_insert(table_id, newcomer, 16'h8888, 16'h0888, 1'b0, result);
+          path_done = 1'b1;
+        end
+        begin
+          wait_search(0, bucket_y, 0, flip_at, found_bucket);
+          if (flip_at >= 0) begin
+            exec_flip(1, bucket_b, exit_slot, parity_bit);
+            flip_at = cycle;
+          end
+        end
+        begin
+          case (timing)
+            0: wait_search(1, bucket_b, 0, start_at, found_bucket);
+            1: wait_search(0, -1, 0, start_at, found_bucket);
+            2: begin
+              wait_search(0, bucket_y, 0, start_at, found_bucket);
+              @(negedge clk);
+            end
+            default: begin
+              wait_search(0, bucket_y, 0, start_at, found_bucket);
+              if (start_at >= 0) wait_move(start_at, start_at);
+            end
+          endcase
+          if (start_at >= 0) hit_until_done(others);
+        end
+      join
+      path_watch = 1'b0;
+      wait_results();
+      drain_refreshes();
+      if (flip_at < 0) begin
+        $display("[%0d] round %0d: the search never read Y, outcome %0d with %0d moves", cycle,
+                 round, result.outcome, result.moves);
+        fail("the search never read the exit flow's other bucket");
+      end
+
+      // Classify the refreshes of B against the moves that read it
+      move_reads(flip_at, reads);
+      $display(
+          "[%0d] round %0d: exit slot %0d made bad at %0d, move reads at %p, refreshes of B before them %0d, between them %0d",
+          cycle, round, exit_slot, flip_at, reads,
+          refreshes_between(1, bucket_b, flip_at, reads.size() > 0 ? reads[0] : -1),
+          reads.size() > 1 ? refreshes_between(1, bucket_b, reads[0], reads[1]) : 0);
+      if (reads.size() < 2) fail("fewer than two move reads after the search");
+      if (refreshes_between(1, bucket_b, flip_at, reads[0]) > 0) early++;
+      if (refreshes_between(1, bucket_b, reads[0], reads[1]) > 0) between++;
+
+      // The bad exit flow is moved, and nothing is scrubbed
+      check_two_moves(result, snap, bucket_a, exit_old, exit_new, parity_bit, newcomer_index,
+                      1'b0, exit_old);
+      reg_expect(FlowRegScrubs, scrubs_before);
+      reg_expect(FlowRegOccupancy, occupancy_before + 1);
+      fault_follows(exit_old, exit_new);
+      check_table();
+      scrub_moved_copy(exit_index, exit_new);
+      check_table();
+    end
+    $display(
+        "[%0d] refreshes of B met the bad exit slot before the first move in %0d rounds, between the moves in %0d",
+        cycle, early, between);
+    if (early + between == 0)
+      fail("no refresh of B came while the exit slot was bad on the path");
+  endtask
+
+  // A refresh can open a slot in a bucket that already holds a victim. The new flow's way-0
+  // bucket A and buckets A1 to A3 of way 0 hold flows whose way-1 bucket is X, and X holds one
+  // flow of each Ak and a bad flow at slot 0 or 3. The first search read of way 0 names the
+  // second victim, the flow of X whose Ak is read, and that victim is made bad once the search
+  // looks at X again. Hits on the other flows of X post refreshes that clear the bad flow, and
+  // the next look at X from way 0 ends the path in that slot, beside the bad victim.
+  task automatic test_refresh_hole();
+    cmd_result_t result;
+    ref_key_t key, newcomer;
+    ref_index_t others[$], x_flows[FlowSlots], newcomer_index, second_index;
+    ref_slot_t snap[], now, want, first;
+    kac_flow_pos_t bad_pos, second_old, second_new, end_pos, pos;
+    int table_id, bucket_a, bucket_t, bucket_x, bucket_v, bucket_c, bad_slot, second, timing;
+    int parity_bit, found_bucket, count, draw, met_below, met_above, completed, full_rounds;
+    int cleared;
+    int bucket_k[FlowSlots];
+    int picked[$], ways0[$];
+    logic [31:0] scrubs_before, occupancy_before;
+    longint named_at, flip_at, last_read, reads[$];
+    bit second_cleared, hole_cleared;
+    setup_tables();
+    table_id = 4;
+    met_below = 0;
+    met_above = 0;
+    completed = 0;
+    full_rounds = 0;
+    for (int round = 0; round < 24; round++) begin
+      cmd_flush_all(result);
+      bad_slot = round % 2 == 0 ? FlowSlots - 1 : 0;
+      timing = round % 3 == 0 ? 0 : 1;
+
+      // Draw distinct buckets: A, T and three Ak in way 0, X, V and C in way 1
+      picked.delete();
+      for (int idx = 0; idx < 5; idx++) begin
+        do draw = $urandom_range(Buckets - 1, 0); while (draw inside {picked});
+        picked.push_back(draw);
+      end
+      bucket_a = picked[0];
+      bucket_t = picked[1];
+      ways0 = picked[2:4];
+      picked.delete();
+      for (int idx = 0; idx < 3; idx++) begin
+        do draw = $urandom_range(Buckets - 1, 0); while (draw inside {picked});
+        picked.push_back(draw);
+      end
+      bucket_x = picked[0];
+      bucket_v = picked[1];
+      bucket_c = picked[2];
+      foreach (bucket_k[slot]) bucket_k[slot] = -1;
+
+      // Fill T and V, then X with flows of T, so that the flows of each Ak stay in Ak
+      for (int idx = 0; idx < 2 * FlowSlots; idx++)
+        insert_expect(table_id, key_for(table_id, bucket_t, bucket_v), 16'(idx),
+                      16'h0900 + 16'(idx), 1'b0, OutInserted, result);
+      for (int slot = 0; slot < FlowSlots; slot++) begin
+        key = key_for(table_id, bucket_t, bucket_x);
+        insert_expect(table_id, key, 16'(slot), 16'h0910 + 16'(slot), 1'b0, OutInserted, result);
+        if (result.pos != make_pos(1, bucket_x, slot))
+          fail($sformatf("flow of T placed at %s", pos_text(result.pos)));
+        x_flows[slot] = ref_index(table_id, ref_masked(table_id, key));
+      end
+      count = 0;
+      for (int slot = 0; slot < FlowSlots; slot++) begin
+        if (slot == bad_slot) continue;
+        bucket_k[slot] = ways0[count++];
+        for (int idx = 0; idx < FlowSlots; idx++) begin
+          insert_expect(table_id, key_for(table_id, bucket_k[slot], bucket_x), 16'(idx),
+                        16'h0920 + 16'(slot * FlowSlots + idx), 1'b0, OutInserted, result);
+          if (result.pos.way != 0 || int'(result.pos.bucket) != bucket_k[slot])
+            fail($sformatf("flow of A%0d placed at %s", count, pos_text(result.pos)));
+        end
+      end
+      for (int idx = 0; idx < FlowSlots; idx++) begin
+        insert_expect(table_id, key_for(table_id, bucket_a, bucket_x), 16'(idx),
+                      16'h0940 + 16'(idx), 1'b0, OutInserted, result);
+        if (result.pos != make_pos(0, bucket_a, idx))
+          fail($sformatf("flow of A placed at %s", pos_text(result.pos)));
+      end
+
+      // Replace the flows of T in X by one flow of each Ak, keeping one at the bad slot
+      for (int slot = 0; slot < FlowSlots; slot++) begin
+        if (slot == bad_slot) continue;
+        cmd_delete(table_id, ref_index_key(x_flows[slot]), result);
+        expect_outcome(result, OutDeleted, "DELETE of a flow of T in X");
+        key = key_for(table_id, bucket_k[slot], bucket_x);
+        insert_expect(table_id, key, 16'(slot), 16'h0950 + 16'(slot), 1'b0, OutInserted, result);
+        if (result.pos != make_pos(1, bucket_x, slot))
+          fail($sformatf("flow of A%0d for X placed at %s", slot, pos_text(result.pos)));
+        x_flows[slot] = ref_index(table_id, ref_masked(table_id, key));
+      end
+      for (int idx = 0; idx < FlowSlots; idx++)
+        insert_expect(table_id, key_for(table_id, bucket_a, bucket_c), 16'(idx),
+                      16'h0960 + 16'(idx), 1'b0, OutInserted, result);
+      newcomer = key_for(table_id, bucket_a, bucket_c);
+      newcomer_index = ref_index(table_id, ref_masked(table_id, newcomer));
+      age_once();
+      wait_results();
+
+      // Make the flow of T in X bad, off the path
+      bad_pos = make_pos(1, bucket_x, bad_slot);
+      flip_bit(1, bucket_x, bad_slot, $urandom_range(int'(RefValidLsb) - 1, 0));
+      reg_read(FlowRegScrubs, scrubs_before);
+      reg_read(FlowRegOccupancy, occupancy_before);
+      snapshot_slots(snap);
+
+      // Name the second victim at the first search read of way 0, make it bad at the next
+      // search read of way 1, and hit the other flows of X from the naming or from the flip
+      path_log.delete();
+      path_done = 1'b0;
+      path_watch = 1'b1;
+      path_slot_cleared = -1;
+      second = -1;
+      flip_at = -1;
+      parity_bit = int'(RefParityLsb) + $urandom_range(10, 0);
+      u_keys.stall_pct = 0;
+      fork
+        begin
+          cmd_insert(table_id, newcomer, 16'h9999, 16'h0999, 1'b0, result);
+          path_done = 1'b1;
+        end
+        begin
+          wait_search(0, -1, 0, named_at, found_bucket);
+          foreach (bucket_k[slot]) if (bucket_k[slot] == found_bucket && found_bucket >= 0)
+            second = slot;
+          others.delete();
+          foreach (x_flows[slot])
+            if (slot != second && slot != bad_slot) others.push_back(x_flows[slot]);
+          if (second >= 0) begin
+            fork
+              begin
+                wait_search(1, -1, named_at, flip_at, found_bucket);
+                if (flip_at >= 0) begin
+                  exec_flip(1, bucket_x, second, parity_bit);
+                  flip_at = cycle;
+                  path_slot = make_pos(1, bucket_x, second);
+                  path_slot_watch = 1'b1;
+                end
+              end
+              begin
+                if (timing == 1) while (flip_at < 0 && !path_done) @(posedge clk);
+                hit_until_done(others);
+              end
+            join
+          end
+        end
+      join
+      path_watch = 1'b0;
+      wait_results();
+      drain_refreshes();
+      path_slot_watch = 1'b0;
+      if (second < 0)
+        fail($sformatf("the first search read of way 0 was bucket %0d, not a bucket Ak",
+                       found_bucket));
+      if (flip_at < 0) fail("the search never looked at X again after naming the second victim");
+      second_old = make_pos(1, bucket_x, second);
+      second_index = x_flows[second];
+      last_read = last_search_read();
+      move_reads(flip_at, reads);
+      $display(
+          "[%0d] round %0d: bad slot %0d, victim at slot %0d made bad at %0d, outcome %0d with %0d moves, refreshes of X %0d before the last search read at %0d, move reads %p",
+          cycle, round, bad_slot, second, flip_at, result.outcome, result.moves,
+          refreshes_between(1, bucket_x, flip_at, last_read), last_read, reads);
+
+      if (result.outcome == OutInserted) begin
+        // A path through the cleared slot has an odd number of victims, the second in X
+        if (result.moves < 3 || result.moves % 2 == 0 || result.pos.way != 0 ||
+            int'(result.pos.bucket) != bucket_a)
+          fail($sformatf("INSERT gave %0d moves at %s, expected 3 or more, odd, in bucket %0d",
+                         result.moves, pos_text(result.pos), bucket_a));
+        if (reads.size() == 0) fail("no move read after the flip");
+        // Count the rounds in which a refresh of X met the bad victim before the first move
+        completed++;
+        if (refreshes_between(1, bucket_x, flip_at, reads[0]) > 0) begin
+          if (bad_slot > second) met_above++;
+          else met_below++;
+        end
+
+        // The new flow in the first victim's slot, and the first victim where the second was
+        first = snap[pos_index(result.pos)];
+        now = peek_slot(result.pos);
+        if (!now.valid || !now.clean || ref_index(int'(now.table_id), now.key) != newcomer_index)
+          fail($sformatf("slot %s holds %s, not the new flow", pos_text(result.pos),
+                         slot_text(now)));
+        now = peek_slot(second_old);
+        if (!same_flow(now, first) || now.valid_copies != 3'b111 || now.age != 0)
+          fail($sformatf(
+               "slot %s holds %s, expected the first victim (table %0d flow %04h) with age 0",
+               pos_text(second_old), slot_text(now), first.table_id, first.flow_id));
+
+        // The bad second victim copied as read into its bucket Ak
+        want = snap[pos_index(second_old)];
+        want.clean = 1'b0;
+        want.body_parity = want.body_parity ^ (11'h1 << (parity_bit - int'(RefParityLsb)));
+        count = 0;
+        for (int slot = 0; slot < FlowSlots; slot++) begin
+          pos = make_pos(0, bucket_k[second], slot);
+          now = peek_slot(pos);
+          if (!now.valid || now.clean) continue;
+          count++;
+          second_new = pos;
+          if (!same_flow(now, want) || now.valid_copies != 3'b111 || now.age != 0 ||
+              now.age_parity != 1'b0 || now.body_parity != want.body_parity)
+            fail($sformatf(
+                 "slot %s holds %s with body parity %03h, expected the second victim (flow %04h) bad with body parity %03h and age 0",
+                 pos_text(pos), slot_text(now), now.body_parity, want.flow_id,
+                 want.body_parity));
+        end
+        if (count != 1) begin
+          show_bucket(snap, 0, bucket_a);
+          show_bucket(snap, 1, bucket_x);
+          foreach (bucket_k[slot]) if (bucket_k[slot] >= 0) show_bucket(snap, 0, bucket_k[slot]);
+          fail($sformatf("bucket %0d of way 0 holds %0d bad slots, expected the second victim",
+                         bucket_k[second], count));
+        end
+
+        // The last victim in the slot that the refresh cleared
+        now = peek_slot(bad_pos);
+        if (!now.valid || !now.clean || now.valid_copies != 3'b111 || now.age != 0)
+          fail($sformatf("slot %s holds %s, expected the last victim with age 0",
+                         pos_text(bad_pos), slot_text(now)));
+        end_pos = bad_pos;
+
+        // One scrub, of the flow of T, and no flow lost or held twice
+        reg_expect(FlowRegScrubs, scrubs_before + 1);
+        reg_expect(FlowRegOccupancy, occupancy_before);
+        fault_cleared(bad_pos);
+        fault_follows(second_old, second_new);
+        check_table();
+
+        // A deletion of each moved clean flow leaves no copy behind
+        scrub_moved_copy(second_index, second_new);
+        cmd_delete(int'(first.table_id), first.key, result);
+        expect_outcome(result, OutDeleted, "DELETE of the first victim");
+        lookup_expect(int'(first.table_id), first.key, 1'b0, 16'h0000, 1'b0);
+        now = peek_slot(end_pos);
+        cmd_delete(int'(now.table_id), now.key, result);
+        expect_outcome(result, OutDeleted, "DELETE of the last victim");
+        lookup_expect(int'(now.table_id), now.key, 1'b0, 16'h0000, 1'b0);
+        check_table();
+      end else begin
+        // A full search leaves every slot alone. The two bad slots may be cleared only by
+        // refreshes, the second victim's only after the last search read.
+        expect_outcome(result, OutFull, "INSERT with a path through X");
+        full_rounds++;
+        second_cleared = path_slot_cleared >= 0;
+        if (second_cleared && path_slot_cleared <= last_read)
+          fail($sformatf("slot %s of the second victim was cleared at %0d, before the last search read at %0d",
+                         pos_text(second_old), path_slot_cleared, last_read));
+        hole_cleared = !peek_slot(bad_pos).valid;
+        if (second_cleared && !ref_slot_zero(peek_slot(second_old)))
+          fail($sformatf("slot %s holds %s", pos_text(second_old), slot_text(
+                         peek_slot(second_old))));
+        if (!hole_cleared && peek_slot(bad_pos).clean)
+          fail($sformatf("bad slot %s holds %s", pos_text(bad_pos), slot_text(peek_slot(bad_pos))));
+        for (int way = 0; way < FlowWays; way++)
+          for (int bucket = 0; bucket < Buckets; bucket++)
+            for (int slot = 0; slot < FlowSlots; slot++) begin
+              pos = make_pos(way, bucket, slot);
+              if (pos == bad_pos || pos == second_old) continue;
+              if (!same_flow(peek_slot(pos), snap[pos_index(pos)]))
+                fail($sformatf("slot %s changed by a full insertion", pos_text(pos)));
+            end
+        cleared = int'(second_cleared) + int'(hole_cleared);
+        reg_expect(FlowRegScrubs, scrubs_before + 32'(cleared));
+        reg_expect(FlowRegOccupancy, occupancy_before - 32'(cleared));
+        if (hole_cleared) fault_cleared(bad_pos);
+        if (second_cleared) fault_cleared(second_old);
+
+        // Clear what is still bad. One write of X clears both slots.
+        if (!hole_cleared || !second_cleared) begin
+          cmd_invalidate(hole_cleared ? second_old : bad_pos, result);
+          expect_bad(result, 1'b1, "INVALIDATE in X");
+        end
+        reg_expect(FlowRegScrubs, scrubs_before + 2);
+        check_table();
+      end
+    end
+    $display(
+        "[%0d] paths ended in the cleared slot in %0d rounds, %0d of them with a refresh of X after the flip, %0d with the cleared slot above the bad victim and %0d below it, full in %0d",
+        cycle, completed, met_above + met_below, met_above, met_below, full_rounds);
+    if (met_below + met_above == 0)
+      fail("no path ended in the cleared slot after a refresh of X met the bad victim");
+  endtask
+
+  //--------------------------------------------------------------------------
   // Test selection
 
   task automatic run_directed_test(input string name, output bit found);
@@ -1442,6 +2588,11 @@
       "flow_reset_command": test_reset_command();
       "flow_key_type": test_key_type();
       "flow_counters": test_counters();
+      "flow_age_cadence": test_age_cadence();
+      "flow_axi_split": test_axi_split();
+      "flow_refresh_search": test_refresh_search();
+      "flow_refresh_moves": test_refresh_moves();
+      "flow_refresh_hole": test_refresh_hole();
       default: found = 1'b0;
     endcase
   endtask
