@@ -1413,6 +1413,7 @@ module kac_flow_upd
   `KAC_ASSERT(upd_gnt_requested, gnt_i |-> req_o.valid)
   `KAC_ASSERT(upd_way_enabled, req_o.valid |-> req_o.way_en != '0)
   `KAC_ASSERT(upd_write_granted, state_q == StWrite |-> gnt_i)
+  `KAC_ASSERT(upd_hash_pending_write, hash_pending_q |-> state_q == StWrite)
   `KAC_ASSERT(upd_lock_write,
               req_o.valid && req_o.lock && gnt_i |-> ##3 req_o.valid && req_o.write && gnt_i)
   `KAC_ASSERT(upd_lock_ways, state_q == StWrite |-> (acc_q.write_ways & ~acc_q.read_ways) == '0)
