@@ -7,9 +7,8 @@
 `verilator_config
 
 // Design
-lint_off -rule SYNCASYNCNET -file "rtl/kac_top.sv" -match "*'rst_ni'*" // disable iff in the assertion macros samples the asynchronous reset, no logic does
-lint_off -rule SYNCASYNCNET -file "rtl/kac_lpm_top.sv" -match "*'rst_ni'*" // disable iff in the assertion macros samples the asynchronous reset, no logic does
-lint_off -rule SYNCASYNCNET -file "rtl/kac_flow_top.sv" -match "*'rst_ni'*" // disable iff in the assertion macros samples the asynchronous reset, the shared AXI4-Lite slave holds its ready outputs low in reset, and the host register clock gates run during reset so that gated registers reset on a clock edge
+lint_off -rule SYNCASYNCNET -file "rtl/kac_top.sv" -match "*'rst_ni'*" // rst_ni is read on the clock only in code that synthesis leaves out: disable iff in the assertion macros, the reset_seen flop and idle check of kac_axil_slave, and the key ready check of kac_keyq. The logic reads it as a level, to hold the ready outputs of kac_axil_slave and kac_keyq low in reset and to enable the clock gates of kac_reg and of the read data of kac_axil_slave during reset. Those paths are timed from the input delay of rst_ni, which is deasserted synchronously to clk_i
+lint_off -rule SYNCASYNCNET -file "rtl/kac_lpm_top.sv" -match "*'rst_ni'*" // rst_ni is read on the clock only in code that synthesis leaves out: disable iff in the assertion macros, the reset_seen flop and idle check of kac_axil_slave, and the key ready and result valid checks of kac_lpm_ctx. The logic reads it as a level, to hold the ready outputs of kac_axil_slave and the key ready and result valid outputs of kac_lpm_ctx low in reset and to enable the root register clock gates of kac_lpm_reg and the read data clock gate of kac_axil_slave during reset. Those paths are timed from the input delay of rst_ni, which is deasserted synchronously to clk_i
 lint_off -rule LATCH -file "syn/models/ICGx1_ASAP7_75t_R.v" // the clock-gate cell model is a latch by design
 lint_off -rule WIDTHCONCAT -file "rtl/kac_crc32.sv" // the tap table of the flow table's 38-byte message has 9,728 bits, built once at elaboration
 lint_off -rule UNUSEDPARAM -file "rtl/kac_pkg.sv" -match "*FilterWordIdxW*" // the package names every field width of the filter word index, used or not
