@@ -3,7 +3,7 @@
 SHELL := /bin/bash
 .SHELLFLAGS := -o pipefail -c
 .DEFAULT_GOAL := ci
-.PHONY: ci lint test test-flow elab synth pnr gate gate-test gate-reset gate-lpm-test gate-lpm-reset formal coverage mutants cases lpm-cases flow-cases flow-small-list clean FORCE
+.PHONY: ci lint test test-flow elab synth synth-flow pnr gate gate-test gate-reset gate-lpm-test gate-lpm-reset formal coverage mutants cases lpm-cases flow-cases flow-small-list clean FORCE
 
 BUILD := build
 SEED ?= 1
@@ -54,13 +54,14 @@ LPM_TESTS :=
 -include dv/tb/lpm_tests.mk
 LPM_BIN := $(BUILD)/lpm/obj/Vkac_lpm_tb
 
-# Flow table tests. dv/tb/flow_tests.mk and dv/tb/flow_gen_tests.mk set FLOW_TESTS,
+# Flow table tests. dv/tb/flow_tests.mk, flow_gen_tests.mk and flow_cover_tests.mk set FLOW_TESTS,
 # FLOW_TESTS_SMALL (run at 16 buckets per way) and, for a test T, FLOW_CASE_T (a
 # directory under build/flow_cases) and FLOW_ARGS_T.
 FLOW_TESTS :=
 FLOW_TESTS_SMALL :=
 -include dv/tb/flow_tests.mk
 -include dv/tb/flow_gen_tests.mk
+-include dv/tb/flow_cover_tests.mk
 FLOW_BIN := $(BUILD)/flow/obj/Vkac_flow_tb
 FLOW_SMALL_BUCKETS := 16
 
@@ -258,9 +259,10 @@ $(BUILD)/lpm_cases/.done: $(wildcard dv/scripts/kac_lpm_*.py)
 	@python3 dv/scripts/kac_lpm_cases.py --out $(BUILD)/lpm_cases > $(BUILD)/lpm_cases.log 2>&1 \
 	  && touch $@ || { echo "FAIL LPM case generation, see $(BUILD)/lpm_cases.log"; exit 1; }
 
-# Tests listed in LPM_TESTS_512 run on a testbench whose node memory has 512 words
+# Tests listed in LPM_TESTS_512 run on a testbench whose node memory has 512 words. It runs
+# two short tests, so it builds without optimization.
 $(BUILD)/lpm512/obj/Vkac_lpm_tb: FORCE
-	$(call vl_build,$(@D),kac_lpm_tb,dv/tb/kac_lpm_tb.f,$(VL_TOP_OPT) -GNodeWords=512)
+	$(call vl_build,$(@D),kac_lpm_tb,dv/tb/kac_lpm_tb.f,$(VL_O0) -GNodeWords=512)
 
 lpm_bin = $(if $(filter $(1),$(LPM_TESTS_512)),$(BUILD)/lpm512/obj/Vkac_lpm_tb,$(LPM_BIN))
 
@@ -352,6 +354,10 @@ synth:
 	$(call synth_top,kac_lpm_top,$(BUILD)/synth_lpm)
 	$(call synth_top,kac_flow_top,$(BUILD)/synth_flow)
 
+# The flow table alone, for its gate-level targets
+synth-flow:
+	$(call synth_top,kac_flow_top,$(BUILD)/synth_flow)
+
 # Layout --------------------------------------------------------------------
 
 # Largest first, so that the two longest layouts do not start last
@@ -408,7 +414,16 @@ GATE_MODELS_VL := $(foreach file,$(GATE_MODELS),$(if $(findstring _SEQ_,$(file))
 GATE_LPM_NETLIST := $(BUILD)/synth_lpm/results/asap7/kac_lpm_top/base/1_2_yosys.v
 GATE_LPM_TEST := lpm_depths
 
-gate: gate-test gate-reset gate-lpm-test gate-lpm-reset
+# Flow table netlist and the test run on it. The netlist keeps no RAM arrays, so
+# the testbench reads the table back with READ commands, about 320,000 cycles for
+# each read-back at full size, and flow_basic takes about 1,000,000 cycles.
+GATE_FLOW_NETLIST := $(BUILD)/synth_flow/results/asap7/kac_flow_top/base/1_2_yosys.v
+GATE_FLOW_TEST := flow_basic
+GATE_FLOW_ARGS := +axi_fast +max_cycles=2000000
+
+.PHONY: gate-flow-test gate-flow-reset
+
+gate: gate-test gate-reset gate-lpm-test gate-lpm-reset gate-flow-test gate-flow-reset
 
 gate-test: $(BUILD)/gate/$(GATE_TEST)/result
 	@grep -q "^PASS $(GATE_TEST)$$" $<
@@ -422,7 +437,13 @@ gate-lpm-test: $(BUILD)/gate_lpm/$(GATE_LPM_TEST)/result
 gate-lpm-reset: $(BUILD)/gate_lpm/reset/result
 	@grep -q "^PASS lpm_gate_reset$$" $<
 
-$(GATE_NETLIST) $(GATE_LPM_NETLIST):
+gate-flow-test: $(BUILD)/gate_flow/$(GATE_FLOW_TEST)/result
+	@grep -q "^PASS $(GATE_FLOW_TEST)$$" $<
+
+gate-flow-reset: $(BUILD)/gate_flow/reset/result
+	@grep -q "^PASS flow_gate_reset$$" $<
+
+$(GATE_NETLIST) $(GATE_LPM_NETLIST) $(GATE_FLOW_NETLIST):
 	@echo "FAIL no netlist at $@, run make BUILD=$(BUILD) synth first"
 	@exit 1
 
@@ -488,6 +509,46 @@ $(BUILD)/gate_lpm/reset/result: $(GATE_LPM_NETLIST) FORCE
 	fi
 	@cat $@
 
+# Build the flow testbench on the netlist, with the packages in place of the RTL and
+# the wrapper that keeps the names the testbench probes. The checkers that the
+# testbench binds into the RTL units are left out, because the netlist has no such
+# units. The netlist is synthesized with the 1,024 buckets per way that the
+# testbench assumes.
+$(BUILD)/gate_flow/kac_flow_tb.f: FORCE
+	@mkdir -p $(@D)
+	@{ echo "+incdir+rtl"; echo "rtl/kac_pkg.sv"; echo "rtl/kac_flow_pkg.sv"; \
+	  echo "dv/gate/kac_flow_gate_top.sv"; \
+	  grep -v -e "^-f $(FLOW_F)$$" -e "^dv/formal/" dv/tb/kac_flow_tb.f; } > $@
+
+# Compile without optimization, as the RTL build does, because the test code alone takes
+# over 20 minutes to compile optimized
+$(BUILD)/gate_flow/obj/Vkac_flow_tb: $(GATE_FLOW_NETLIST) $(BUILD)/gate_flow/kac_flow_tb.f FORCE
+	$(call vl_build,$(@D),kac_flow_tb,$(BUILD)/gate_flow/kac_flow_tb.f,$(VL_O0) -DKAC_GATE \
+	  -Wno-SPECIFYIGN $(GATE_FLOW_NETLIST) $(GATE_MODELS_VL))
+
+$(BUILD)/gate_flow/$(GATE_FLOW_TEST)/result: $(BUILD)/gate_flow/obj/Vkac_flow_tb $(BUILD)/flow_cases/.done FORCE
+	$(call vl_run,$(GATE_FLOW_TEST),$(@D),$<,+test=$(GATE_FLOW_TEST) \
+	  +case=$(BUILD)/flow_cases/$(call flow_case,$(GATE_FLOW_TEST)) $(GATE_FLOW_ARGS))
+
+# Start the flow table from unknown state in Icarus
+$(BUILD)/gate_flow/reset/result: $(GATE_FLOW_NETLIST) FORCE
+	@mkdir -p $(@D)
+	@rm -f $@
+	@echo "build flow_gate_reset"
+	@if ! iverilog -g2012 -gno-specify -I rtl -s kac_flow_gate_reset_tb -o $(@D)/reset.vvp rtl/kac_pkg.sv \
+	    rtl/kac_flow_pkg.sv dv/gate/kac_flow_gate_reset_tb.sv $(GATE_FLOW_NETLIST) $(GATE_MODELS) \
+	    > $(@D)/build.log 2>&1; then \
+	  echo "FAIL flow_gate_reset: build failed, see $(@D)/build.log" > $@; \
+	else \
+	  echo "run flow_gate_reset"; \
+	  rc=0; timeout $(TEST_TIMEOUT) vvp -n $(@D)/reset.vvp > $(@D)/run.log 2>&1 || rc=$$?; \
+	  last=$$(grep -v '^\S*: \$$finish' $(@D)/run.log | tail -n 1); \
+	  if [ $$rc -eq 0 ] && [ "$$last" = "PASS flow_gate_reset" ]; then echo "PASS flow_gate_reset"; \
+	  elif grep -q "^FAIL flow_gate_reset" $(@D)/run.log; then grep -m 1 "^FAIL flow_gate_reset" $(@D)/run.log; \
+	  else echo "FAIL flow_gate_reset: exit code $$rc, $${last:0:200}"; fi > $@; \
+	fi
+	@cat $@
+
 # Formal --------------------------------------------------------------------
 
 FORMAL := $(patsubst dv/formal/%.sby,%,$(wildcard dv/formal/*.sby))
@@ -526,21 +587,26 @@ $(BUILD)/formal/%.result: FORCE
 
 # Coverage ------------------------------------------------------------------
 
-# The flow table is not yet measured by make coverage
-COV_UNIT := $(patsubst %,$(BUILD)/cov/unit/%/result,$(filter-out kac_flow_%,$(UNITS)))
+COV_UNIT := $(UNITS:%=$(BUILD)/cov/unit/%/result)
 COV_TOP := $(TOP_TESTS:%=$(BUILD)/cov/top/%/result)
 COV_LPM := $(LPM_TESTS:%=$(BUILD)/cov/lpm/%/result)
+# Flow runs are the tests in FLOW_COV_TESTS, set in dv/tb/flow_cover_tests.mk
+COV_FLOW := $(FLOW_COV_TESTS:%=$(BUILD)/cov/flow/%/result)
+COV_FLOW_F := dv/coverage/kac_flow_cover.f
 
-# LPM builds count each instance apart, so that every depth, branch and parity
-# slice of a generate loop is a cover point of its own
+# LPM and flow table builds count each instance apart, so that every depth, branch
+# and parity slice of a generate loop is a cover point of its own
 VL_COV_LPM := $(VL_COV) --coverage-per-instance
+VL_COV_FLOW := $(VL_COV_LPM)
 
-coverage: $(COV_UNIT) $(COV_TOP) $(COV_LPM)
+coverage: $(COV_UNIT) $(COV_TOP) $(COV_LPM) $(COV_FLOW)
 	@cat $^ | sed 's/^/coverage run: /'
 	@rm -f $(BUILD)/cov/merged.dat
-	@verilator_coverage --write $(BUILD)/cov/merged.dat $(wildcard $(BUILD)/cov/*/*/coverage.dat)
+	@verilator_coverage --write $(BUILD)/cov/merged.dat $(wildcard $(patsubst %/result,%/coverage.dat,$^))
 	@verilator_coverage --annotate $(BUILD)/cov/annotated $(BUILD)/cov/merged.dat > /dev/null
 	@python3 dv/coverage/report.py $(BUILD)/cov/merged.dat
+	@echo "coverage runs:"
+	$(call summarize,$^)
 
 $(BUILD)/cov/unit/%/obj/Vtb: FORCE
 	$(call vl_build,$(BUILD)/cov/unit/$*/obj,tb_$*,dv/unit/$*/tb.f, \
@@ -564,7 +630,7 @@ $(BUILD)/cov/lpm/obj/Vkac_lpm_tb: FORCE
 	$(call vl_build,$(@D),kac_lpm_tb,dv/tb/kac_lpm_tb.f,$(VL_COV_LPM))
 
 $(BUILD)/cov/lpm512/obj/Vkac_lpm_tb: FORCE
-	$(call vl_build,$(@D),kac_lpm_tb,dv/tb/kac_lpm_tb.f,$(VL_COV_LPM) -GNodeWords=512)
+	$(call vl_build,$(@D),kac_lpm_tb,dv/tb/kac_lpm_tb.f,$(VL_O0) $(VL_COV_LPM) -GNodeWords=512)
 
 cov_lpm_bin = $(BUILD)/cov/$(if $(filter $(1),$(LPM_TESTS_512)),lpm512,lpm)/obj/Vkac_lpm_tb
 
@@ -574,10 +640,25 @@ $(BUILD)/cov/lpm/%/result: $$(call cov_lpm_bin,$$*) $(BUILD)/lpm_cases/.done FOR
 	  $(if $(LPM_CASE_$*),+case=$(BUILD)/lpm_cases/$(LPM_CASE_$*)) $(LPM_ARGS_$*) \
 	  +verilator+coverage+file+$(BUILD)/cov/lpm/$*/coverage.dat)
 
+# Flow table builds add the bound cover module and compile without optimization
+$(BUILD)/cov/flow/obj/Vkac_flow_tb: FORCE
+	$(call vl_build,$(@D),kac_flow_tb,$(COV_FLOW_F),$(VL_O0) $(VL_COV_FLOW))
+
+$(BUILD)/cov/flow16/obj/Vkac_flow_tb: FORCE
+	$(call vl_build,$(@D),kac_flow_tb,$(COV_FLOW_F),$(VL_O0) $(VL_COV_FLOW) -GBuckets=$(FLOW_SMALL_BUCKETS))
+
+cov_flow_bin = $(BUILD)/cov/$(if $(filter $(1),$(FLOW_TESTS_SMALL)),flow16,flow)/obj/Vkac_flow_tb
+
+$(BUILD)/cov/flow/%/result: $$(call cov_flow_bin,$$*) $(BUILD)/flow_cases/.done FORCE
+	@rm -f $(BUILD)/cov/flow/$*/coverage.dat
+	$(call vl_run,$*,$(BUILD)/cov/flow/$*,$(call cov_flow_bin,$*),+test=$* \
+	  +case=$(BUILD)/flow_cases/$(call flow_case,$*) $(FLOW_ARGS_$*) \
+	  +verilator+coverage+file+$(BUILD)/cov/flow/$*/coverage.dat)
+
 # Mutants -------------------------------------------------------------------
 
 mutants: $(BUILD)/cases/.done $(BUILD)/lpm_cases/.done $(BUILD)/flow_cases/.done
-	@dv/mutants/run.sh
+	@MUTANT_BUILD=$(BUILD) dv/mutants/run.sh
 
 # The flow table tests that run at 16 buckets per way, for the mutant script
 flow-small-list:

@@ -13,7 +13,7 @@ GROUPS = (("fe", "front end"), ("walk", "walk"), ("err", "errors"),
           ("host", "host"), ("flow", "flow control"))
 DOC = os.path.join(os.path.dirname(os.path.abspath(__file__)), "..", "..", "doc")
 PLAN = os.path.join(DOC, "verification_plan.rst")
-COVER_PATHS = ("rtl/", "dv/tb/")
+COVER_PATHS = ("rtl/", "dv/tb/", "dv/coverage/")
 
 # LPM engine runs, told apart by the top module of their hierarchy
 LPM_TOP = re.compile(r"(tb_)?kac_lpm_")
@@ -21,6 +21,19 @@ LPM_UNITS = ("kac_lpm_reg", "kac_lpm_ctx", "kac_lpm_walk", "kac_lpm_node")
 LPM_GROUPS = (("lpm_flow", "flow control"), ("lpm_update", "update"), ("lpm_walk", "walk"),
               ("lpm_err", "errors"), ("lpm_host", "host"))
 LPM_PLAN = os.path.join(DOC, "lpm_verification_plan.rst")
+
+# Flow table runs, the update engine's testbench among them. kac_flow_top has no line or
+# branch points, because it holds only instances and continuous assignments.
+FLOW_TOP = re.compile(r"(tb_)?kac_flow_")
+FLOW_UNITS = ("kac_flow_front", "kac_flow_mem", "kac_flow_match", "kac_flow_upd", "kac_flow_age",
+              "kac_flow_reg")
+FLOW_PLAN = os.path.join(DOC, "flow_verification_plan.rst")
+
+# Exclusions, each of which must name an identifier of the lines that it excludes
+ROOT = os.path.normpath(os.path.join(os.path.dirname(os.path.abspath(__file__)), "..", ".."))
+EXCLUSIONS = "dv/coverage/exclusions.vlt"
+EXCLUDE_LINE = re.compile(r'coverage_off -file "([^"]+)" -lines (\d+)(?:-(\d+))? *// *(.*)')
+NAME = re.compile(r"\b(?:[a-z][a-z0-9]*_[a-z0-9_]+|[A-Z][a-z0-9]+(?:[A-Z][a-z0-9]*)+)\b")
 
 
 def unit_of(path):
@@ -34,6 +47,11 @@ def unit_of(path):
 def lpm_unit_of(path):
     name = os.path.splitext(os.path.basename(path))[0]
     return "kac_lpm_reg" if name == "kac_axil_slave" else name
+
+
+def flow_unit_of(path):
+    name = os.path.splitext(os.path.basename(path))[0]
+    return "kac_flow_reg" if name == "kac_axil_slave" else name
 
 
 def group_of(name, groups=GROUPS):
@@ -174,6 +192,95 @@ def lpm_report(points, covers):
     return failed, problems
 
 
+def read_flow_plan():
+    """Flow points as (unit, cover), and those listed as not hit with their reasons."""
+    planned, excluded, problems = [], {}, []
+    for title, rows in plan_tables(FLOW_PLAN):
+        for cells in rows:
+            if cells[0] == "Unit":
+                continue
+            units = expand(cells[0]) if len(cells) >= 3 else None
+            covers = expand(cells[1]) if len(cells) >= 3 else None
+            if not units or len(units) != 1 or not covers:
+                problems.append(f"unparsed row in {FLOW_PLAN}: {' | '.join(cells)}")
+                continue
+            reason = " ".join(cells[-1].split()) if len(cells) >= 4 else ""
+            if title.lower().startswith("not hit") and not reason:
+                problems.append(f"no reason for a point not hit in {FLOW_PLAN}: "
+                                f"{' | '.join(cells)}")
+                continue
+            for cover in covers:
+                planned.append((units[0], cover))
+                if title.lower().startswith("not hit"):
+                    excluded[(units[0], cover)] = reason
+    if not planned:
+        problems.append(f"no flow table cover points in {FLOW_PLAN}")
+    return planned, excluded, problems
+
+
+def flow_report(points, covers):
+    """Print the flow table figures and return whether one is below target, and the problems."""
+    print()
+    print("Flow table")
+    failed = unit_table(points, flow_unit_of)
+    units = {flow_unit_of(path) for path, _, _, _, _ in points}
+    problems = [f"no coverage of flow unit {unit}" for unit in FLOW_UNITS if unit not in units]
+
+    # Cover points of the plan, per unit
+    planned, excluded, plan_problems = read_flow_plan()
+    problems += plan_problems
+    print()
+    print(f"{'unit':16} {'planned':>8} {'hit':>5} {'not hit, listed':>16} {'missed':>7}")
+    for unit in sorted({unit for unit, _ in planned}):
+        keys = [key for key in planned if key[0] == unit]
+        hit = [key for key in keys if covers.get(key, (0, ""))[0] > 0]
+        listed = [key for key in keys if key not in hit and key in excluded]
+        print(f"{unit:16} {len(keys):8} {len(hit):5} {len(listed):16} "
+              f"{len(keys) - len(hit) - len(listed):7}")
+    for key in planned:
+        hits, place = covers.get(key, (None, ""))
+        if hits is None:
+            problems.append(f"cover point not compiled: {key[0]} {key[1]}")
+        elif hits == 0 and key in excluded:
+            print(f"listed exclusion: {key[0]} {key[1]} ({place}), {excluded[key]}")
+        elif hits == 0:
+            problems.append(f"cover point never hit: {key[0]} {key[1]} ({place})")
+        elif key in excluded:
+            print(f"note: {key[0]} {key[1]} is listed as not hit, but was hit")
+
+    # Every cover of the flow table is in the plan
+    for key, (_, place) in sorted(covers.items()):
+        if key not in planned:
+            problems.append(f"cover point not in the plan: {key[0]} {key[1]} ({place})")
+    return failed, problems
+
+
+def check_exclusions():
+    """Problems with the exclusions: no reason, or lines that no longer hold what it names."""
+    problems = []
+    with open(os.path.join(ROOT, EXCLUSIONS), encoding="utf-8") as vlt:
+        for number, line in enumerate(vlt, 1):
+            if not line.startswith("coverage_off"):
+                continue
+            match = EXCLUDE_LINE.match(line.strip())
+            if not match or not match.group(4):
+                problems.append(f"exclusion without a reason at {EXCLUSIONS}:{number}")
+                continue
+            path, first, last, reason = match.groups()
+            first, last = int(first), int(last or first)
+            try:
+                with open(os.path.join(ROOT, path), encoding="utf-8") as source:
+                    text = "".join(source.readlines()[first - 1:last])
+            except OSError:
+                problems.append(f"exclusion of a missing file at {EXCLUSIONS}:{number}: {path}")
+                continue
+            names = NAME.findall(reason)
+            if not names or not any(re.search(rf"\b{name}\b", text) for name in names):
+                problems.append(f"exclusion at {EXCLUSIONS}:{number} names nothing in "
+                                f"{path} lines {first} to {last}: {reason}")
+    return problems
+
+
 def main():
     if len(sys.argv) != 2:
         sys.exit("usage: report.py <merged coverage.dat>")
@@ -183,28 +290,38 @@ def main():
     covers = {}
     lpm_points = collections.defaultdict(int)
     lpm_covers = {}
+    flow_points = collections.defaultdict(int)
+    flow_covers = {}
     pattern = re.compile(r"^C '(.*)' (\d+)$")
     with open(sys.argv[1], encoding="latin-1") as dat:
         for line in dat:
             match = pattern.match(line.rstrip("\n"))
             if not match:
-                continue
-            fields = dict(item.split("\x02", 1)
-                          for item in match.group(1).split("\x01")[1:])
+                if line.startswith("#") or not line.strip():
+                    continue
+                print(f"FAIL coverage: unparsed line in {sys.argv[1]}: {line.strip()[:80]}")
+                sys.exit(1)
+            items = [item.split("\x02", 1) for item in match.group(1).split("\x01")[1:]]
+            if any(len(item) != 2 for item in items):
+                print(f"FAIL coverage: unparsed point in {sys.argv[1]}: {line.strip()[:80]}")
+                sys.exit(1)
+            fields = dict(items)
             path = fields.get("f", "")
             kind = fields.get("page", "").split("/")[0].replace("v_", "")
             count = int(match.group(2))
             hier = fields.get("h", "")
             lpm = bool(LPM_TOP.match(hier))
+            flow = bool(FLOW_TOP.match(hier))
             if kind == "user":
                 if not any(root in path for root in COVER_PATHS):
                     continue
                 start = min(path.find(root) for root in COVER_PATHS if root in path)
                 place = f"{path[start:]}:{fields.get('l')}"
-                if lpm:
+                if lpm or flow:
+                    target = lpm_covers if lpm else flow_covers
                     key = (os.path.splitext(os.path.basename(path))[0], lpm_cover_of(hier))
-                    hits, _ = lpm_covers.get(key, (0, ""))
-                    lpm_covers[key] = (max(hits, count), place)
+                    hits, _ = target.get(key, (0, ""))
+                    target[key] = (max(hits, count), place)
                     continue
                 name = hier.split(".")[-1]
                 hits, _ = covers.get(name, (0, ""))
@@ -213,12 +330,13 @@ def main():
             if "rtl/" not in path:
                 continue
             key = (path, kind, fields.get("l"), fields.get("n"), fields.get("o", ""))
-            target = lpm_points if lpm else points
+            target = lpm_points if lpm else flow_points if flow else points
             target[key] = max(target[key], count)
-    if not points or not lpm_points:
-        print("FAIL coverage: no RTL coverage points found for the "
-              f"{'classifier' if not points else 'LPM engine'}")
-        sys.exit(1)
+    for found, block in ((points, "classifier"), (lpm_points, "LPM engine"),
+                         (flow_points, "flow table")):
+        if not found:
+            print(f"FAIL coverage: no RTL coverage points found for the {block}")
+            sys.exit(1)
 
     # Line and branch figures per unit
     failed = unit_table(points, unit_of)
@@ -259,6 +377,12 @@ def main():
     lpm_failed, lpm_problems = lpm_report(lpm_points, lpm_covers)
     failed = failed or lpm_failed
     problems += lpm_problems
+
+    # Flow table
+    flow_failed, flow_problems = flow_report(flow_points, flow_covers)
+    failed = failed or flow_failed
+    problems += flow_problems
+    problems += check_exclusions()
 
     for problem in problems:
         print(problem)

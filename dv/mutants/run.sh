@@ -13,8 +13,14 @@ if [ "${1:-}" = "--all" ]; then
   shift
 fi
 root=$(pwd)
+build=${MUTANT_BUILD:-build}
 unset MAKEFLAGS MFLAGS MAKELEVEL
-out=$root/build/mutants
+out=$root/$build/mutants
+
+# Share the cores between the mutants that run at once for their compile jobs, so that they
+# do not oversubscribe the machine or run many 4 GB compiles of the flow testbench together
+cores=$(nproc)
+build_jobs=${MUTANT_BUILD_JOBS:-$((cores / jobs > 0 ? cores / jobs : 1))}
 
 if [ ! -f "$table" ]; then
   echo "FAIL mutants: $table has not been drawn"
@@ -59,18 +65,41 @@ prove_one() {
   fi
 }
 
+# Print the testbench binary that runs a test, as a make target in tree $2
+bench_of() {
+  case $1 in
+    tb_*) echo "build/unit/${1#tb_}/obj/Vtb" ;;
+    lpm_*)
+      if sed -n 's/^LPM_TESTS_512 := //p' "$2/dv/tb/lpm_tests.mk" | grep -qw -- "$1"; then
+        echo build/lpm512/obj/Vkac_lpm_tb
+      else
+        echo build/lpm/obj/Vkac_lpm_tb
+      fi
+      ;;
+    flow_*)
+      if make -s -C "$2" --no-print-directory flow-small-list | tr ' ' '\n' | grep -qx -- "$1"; then
+        echo build/flow16/obj/Vkac_flow_tb
+      else
+        echo build/flow/obj/Vkac_flow_tb
+      fi
+      ;;
+    *) echo build/top/obj/Vkac_tb ;;
+  esac
+}
+
 # Apply one row to a fresh copy, run its test and classify the outcome
 run_one() {
-  local id=$1 file line class old new test ci waiver dir at target built result proof verdict proved
+  local id=$1 file line class old new test ci waiver dir at target built result proof verdict proved start took
+  start=$(date +%s)
   IFS=$'\t' read -r _ file line class old new test ci waiver < <(awk -F'\t' -v id="$id" '$1 == id' "$table")
   dir=$out/$id
   rm -rf "$dir"
   mkdir -p "$dir"
   tar -C "$root" --exclude='./build' --exclude='./build_*' --exclude=./.git -cf - . | tar -C "$dir" -xf -
   mkdir -p "$dir/build"
-  ln -s "$root/build/cases" "$dir/build/cases"
-  ln -s "$root/build/lpm_cases" "$dir/build/lpm_cases"
-  ln -s "$root/build/flow_cases" "$dir/build/flow_cases"
+  ln -s "$root/$build/cases" "$dir/build/cases"
+  ln -s "$root/$build/lpm_cases" "$dir/build/lpm_cases"
+  ln -s "$root/$build/flow_cases" "$dir/build/flow_cases"
 
   # Find the line, which may have moved since the draw
   at=$(awk -v n="$line" 'NR == n { sub(/^[ \t]+/, ""); print }' "$dir/$file")
@@ -89,22 +118,14 @@ run_one() {
 
   # Run the one test in the copy
   case $test in
-    tb_*) target=build/unit/${test#tb_}/result built=build/unit/${test#tb_}/obj/build.ok ;;
-    lpm_*)
-      target=build/lpm/$test/result built=build/lpm/obj/build.ok
-      if sed -n 's/^LPM_TESTS_512 := //p' "$dir/dv/tb/lpm_tests.mk" | grep -qw -- "$test"; then
-        built=build/lpm512/obj/build.ok
-      fi
-      ;;
-    flow_*)
-      target=build/flow/$test/result built=build/flow/obj/build.ok
-      if make -s -C "$dir" --no-print-directory flow-small-list | tr ' ' '\n' | grep -qx -- "$test"; then
-        built=build/flow16/obj/build.ok
-      fi
-      ;;
-    *) target=build/top/$test/result built=build/top/obj/build.ok ;;
+    tb_*) target=build/unit/${test#tb_}/result ;;
+    lpm_*) target=build/lpm/$test/result ;;
+    flow_*) target=build/flow/$test/result ;;
+    *) target=build/top/$test/result ;;
   esac
-  make -C "$dir" --no-print-directory TEST_TIMEOUT="$limit" VL_BUILD_JOBS=2 TB_FAST=1 "$target" > "$dir/make.log" 2>&1 || true
+  built=$(dirname "$(bench_of "$test" "$dir")")/build.ok
+  make -C "$dir" --no-print-directory TEST_TIMEOUT="$limit" VL_BUILD_JOBS="$build_jobs" TB_FAST=1 "$target" \
+    > "$dir/make.log" 2>&1 || true
   result=$(head -n 1 "$dir/$target" 2>/dev/null || true)
 
   # Prove a survivor whose last column names a proof
@@ -121,38 +142,68 @@ run_one() {
     fi
   fi
 
+  took=$(($(date +%s) - start))
   if [ ! -f "$dir/$built" ]; then
-    echo "$id BUILD-ERROR $test $file:$at: see $dir/make.log"
+    echo "$id BUILD-ERROR $test $file:$at in ${took} s: see $dir/make.log"
   elif [[ $result == *"wall-clock time-out"* ]]; then
-    echo "$id TIMEOUT $test $file:$at"
+    echo "$id TIMEOUT $test $file:$at in ${took} s"
   elif [ "$proved" = yes ]; then
-    echo "$id EQUIVALENT $test $file:$at: $verdict"
+    echo "$id EQUIVALENT $test $file:$at in ${took} s: $verdict"
   elif [ -n "$proof" ] && [[ $result == "PASS $test" ]]; then
-    echo "$id SURVIVED $test $file:$at: ${verdict:-$proof gave no verdict}"
+    echo "$id SURVIVED $test $file:$at in ${took} s: ${verdict:-$proof gave no verdict}"
   elif [[ $result == "PASS $test" ]]; then
-    echo "$id SURVIVED $test $file:$at${waiver:+ (waived: $waiver)}"
+    echo "$id SURVIVED $test $file:$at in ${took} s${waiver:+ (waived: $waiver)}"
   elif [ -z "$result" ]; then
-    echo "$id BUILD-ERROR $test $file:$at: no result, see $dir/make.log"
+    echo "$id BUILD-ERROR $test $file:$at in ${took} s: no result, see $dir/make.log"
   else
-    echo "$id KILLED $test $file:$at: ${result:0:120}"
+    echo "$id KILLED $test $file:$at in ${took} s: ${result:0:120}"
   fi > "$out/$id.result"
 
   # Keep the logs, drop the objects
   rm -rf "$dir"/build/*/obj "$dir"/build/unit/*/obj
 }
-export -f prove_one run_one
-export table out root limit proof_limit
-export CCACHE_DIR=${CCACHE_DIR:-$root/build/ccache}
+export -f prove_one bench_of run_one
+export table out root build build_jobs limit proof_limit
+export CCACHE_DIR=${CCACHE_DIR:-$root/$build/ccache}
 
-# Pick the rows of this run
+# Pick the rows of this run. Start the rows on the flow table's testbench early, each paired
+# with a shorter row, so that no long build is left to run alone at the end and no two of
+# their 4 GB compiles are likely to meet. Unit testbenches come last.
 mkdir -p "$out"
 ids=$(awk -F'\t' -v scope="$scope" -v pick="$*" '
   BEGIN { split(pick, wanted, " "); for (i in wanted) want[wanted[i]] = 1 }
   $1 ~ /^#/ || NF < 7 { next }
-  pick != "" { if ($1 in want) print $1; next }
-  scope == "all" || $8 == "yes" { print $1 }' "$table")
+  pick != "" && !($1 in want) { next }
+  pick == "" && scope != "all" && $8 != "yes" { next }
+  $7 ~ /^flow_/ { flow[++flows] = $1; next }
+  $7 ~ /^tb_/ { unit[++units] = $1; next }
+  { other[++others] = $1 }
+  END {
+    for (i = 1; i <= units; i++) other[++others] = unit[i]
+    for (i = 1; i <= flows || i <= others; i++) {
+      if (i <= flows) print flow[i]
+      if (i <= others) print other[i]
+    }
+  }' "$table")
 total=$(awk -F'\t' '$1 !~ /^#/ && NF >= 7' "$table" | wc -l)
-echo "running $(echo "$ids" | grep -c .) of $total mutants on $jobs jobs"
+echo "running $(echo "$ids" | grep -c .) of $total mutants on $jobs jobs (compile jobs per mutant: $build_jobs)"
+started=$(date +%s)
+if command -v ccache > /dev/null; then
+  ccache --zero-stats > /dev/null
+fi
+
+# Build each testbench that the rows use once from the unchanged tree, so that the compiler
+# cache holds every file that a mutant leaves alone before rows on the same testbench start
+# side by side. A failed build here only leaves the cache colder.
+benches=$(for id in $ids; do
+  bench_of "$(awk -F'\t' -v id="$id" '$1 == id { print $7 }' "$table")" "$root"
+done | sort -u | sed "s|^build/|$build/mutants/warm/|")
+if [ -n "$benches" ]; then
+  echo "building $(echo "$benches" | grep -c .) testbenches unchanged to fill the compiler cache"
+  make -C "$root" --no-print-directory -j "$jobs" BUILD="$build/mutants/warm" VL_BUILD_JOBS="$build_jobs" \
+    TB_FAST=1 $benches > "$out/warm.log" 2>&1 || true
+  rm -rf "$out/warm"
+fi
 for id in $ids; do rm -f "$out/$id.result"; done
 echo "$ids" | grep . | xargs -r -P "$jobs" -n 1 bash -c 'run_one "$1"; cat "$out/$1.result"' _ || true
 
@@ -167,7 +218,11 @@ for id in $ids; do
     *) other=$((other + 1)) ;;
   esac
 done
-echo "mutants: $killed killed, $equivalent proved equivalent, $survived survived, $waived waived, $other not run to a verdict (build error, time-out or gone)"
+echo "mutants: $killed killed, $equivalent proved equivalent, $survived survived, $waived waived, $other not run to a verdict (build error, time-out or gone), in $(($(date +%s) - started)) s"
+if command -v ccache > /dev/null; then
+  ccache --print-stats | awk '$1 ~ /^(direct|preprocessed)_cache_hit$/ { hit += $2 } $1 == "cache_miss" { miss = $2 }
+    END { printf "mutants: %d of %d compiles taken from the compiler cache\n", hit, hit + miss }'
+fi
 if [ "$survived" -gt 0 ] || [ "$other" -gt 0 ] || [ "$waived" -gt 2 ]; then
   exit 1
 fi
