@@ -18,8 +18,6 @@
   // Outcome field of a script line that allows inserted or full
   localparam int GenAny = -1;
   localparam int GenLookups = 20_000;
-  localparam int GenFullBase = 64;
-  localparam int GenFullPerKick = 16;
 
   // Longest stretch without an open command between back-to-back commands, the staging writes
   // and status reads of one command with no host delays
@@ -687,18 +685,8 @@
               r.cycles
           );
 
-        // A search that cannot find room must end well within the time of its kicks
+        // Check the bucket words that the insertion read
         gen_insert_words(op, r);
-        if (r.outcome == OutFull && op.outcome != GenAny &&
-            r.cycles > longint'(GenFullBase + GenFullPerKick * ref_kick_bound))
-          fail($sformatf(
-               "%s: full after %0d cycles at kick bound %0d",
-               gen_op_text(
-                   op
-               ),
-               r.cycles,
-               ref_kick_bound
-               ));
         if (gen_time_inserts) begin
           gen_insert_cycles += r.cycles;
           gen_inserts_timed++;

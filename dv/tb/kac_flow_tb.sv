@@ -576,6 +576,7 @@ module kac_flow_tb #(
 
   longint cmd_aw_cycle = -1;
   longint cmd_b_cycle = -1;
+  longint cmd_bvalid_cycle = -1;
   bit cmd_open = 1'b0;
   longint aw_accept_cycle = -1;
   longint ar_accept_cycle = -1;
@@ -585,6 +586,7 @@ module kac_flow_tb #(
     if (!rst_n) begin
       cmd_open = 1'b0;
     end else begin
+      if (bvalid && cmd_open && cmd_bvalid_cycle < 0) cmd_bvalid_cycle = cycle;
       if (bvalid && bready && cmd_open) begin
         cmd_b_cycle = cycle;
         cmd_open = 1'b0;
@@ -593,6 +595,7 @@ module kac_flow_tb #(
         aw_accept_cycle = cycle;
         if (awaddr == FlowRegCommand) begin
           cmd_aw_cycle = cycle;
+          cmd_bvalid_cycle = -1;
           cmd_open = 1'b1;
         end
       end
@@ -803,6 +806,14 @@ module kac_flow_tb #(
     slot.action  = data[ActionFieldLsb+:16];
   endtask
 
+  // Cycles from the acceptance of a COMMAND write to its response
+  function automatic longint cmd_time_bound();
+    longint sweep, search;
+    sweep  = 10 * longint'(Buckets) + 1;
+    search = 60 * longint'(ref_kick_bound) + 12;
+    return (sweep > search ? sweep : search) + 12;
+  endfunction
+
   // Issue a command and collect its status
   task automatic cmd_issue(input logic [31:0] code_word, input logic [1:0] exp_resp,
                            output cmd_result_t result);
@@ -815,6 +826,13 @@ module kac_flow_tb #(
     // The response edge may not have reached the handshake monitor yet.
     if (cmd_open) @(posedge clk);
     result.cycles = cmd_b_cycle - cmd_aw_cycle;
+
+    // Check the command time bound, which holds from the end of the init sweep
+    if (release_cycle >= 0 && cmd_aw_cycle > release_cycle + longint'(Buckets) + 1 &&
+        cmd_bvalid_cycle - cmd_aw_cycle > cmd_time_bound())
+      fail($sformatf("command %0d answered %0d cycles after its write, bound %0d at kick bound %0d",
+                     code_word, cmd_bvalid_cycle - cmd_aw_cycle, cmd_time_bound(),
+                     ref_kick_bound));
     reg_read(FlowRegStatus, data);
     if ((data & 32'hFFF0_E0C0) != 0) fail($sformatf("STATUS reserved bits set: %08h", data));
     if (data[StatusBusyBit]) fail($sformatf("STATUS busy after the command response: %08h", data));

@@ -1768,6 +1768,17 @@
     return at;
   endfunction
 
+  // Cycle of the n-th search read of a way from a cycle on, or -1
+  function automatic longint nth_search_read(int way, longint from, int count);
+    foreach (path_log[idx]) begin
+      if (path_log[idx].cycle >= from && is_search_read(path_log[idx], way, -1)) begin
+        count--;
+        if (count == 0) return path_log[idx].cycle;
+      end
+    end
+    return -1;
+  endfunction
+
   // Move reads after a cycle, in order
   function automatic void move_reads(longint after, output longint reads[$]);
     reads.delete();
@@ -2286,32 +2297,34 @@
   // bucket A and buckets A1 to A3 of way 0 hold flows whose way-1 bucket is X, and X holds one
   // flow of each Ak and a bad flow at slot 0 or 3. The first search read of way 0 names the
   // second victim, the flow of X whose Ak is read, and that victim is made bad once the search
-  // looks at X again. Hits on the other flows of X post refreshes that clear the bad flow, and
-  // the next look at X from way 0 ends the path in that slot, beside the bad victim.
+  // looks at X again, or at once in every third round, while it is still a candidate. Hits on
+  // the other flows of X post refreshes that clear the bad flow, and the next look at X from
+  // way 0 ends the path in that slot, beside the bad victim.
   task automatic test_refresh_hole();
     cmd_result_t result;
     ref_key_t key, newcomer;
     ref_index_t others[$], x_flows[FlowSlots], newcomer_index, second_index;
     ref_slot_t snap[], now, want, first;
-    kac_flow_pos_t bad_pos, second_old, second_new, end_pos, pos;
+    kac_flow_pos_t bad_pos, second_old, second_new, empty_pos, end_pos, pos;
     int table_id, bucket_a, bucket_t, bucket_x, bucket_v, bucket_c, bad_slot, second, timing;
     int parity_bit, found_bucket, count, draw, met_below, met_above, completed, full_rounds;
-    int cleared;
+    int cleared, empty_slots, emptied;
     int bucket_k[FlowSlots];
     int picked[$], ways0[$];
     logic [31:0] scrubs_before, occupancy_before;
-    longint named_at, flip_at, last_read, reads[$];
-    bit second_cleared, hole_cleared;
+    longint named_at, flip_at, take_at, last_read, reads[$];
+    bit second_cleared, hole_cleared, scrubbed_early;
     setup_tables();
     table_id = 4;
     met_below = 0;
     met_above = 0;
     completed = 0;
+    emptied = 0;
     full_rounds = 0;
     for (int round = 0; round < 24; round++) begin
       cmd_flush_all(result);
       bad_slot = round % 2 == 0 ? FlowSlots - 1 : 0;
-      timing = round % 3 == 0 ? 0 : 1;
+      timing = round % 3;
 
       // Draw distinct buckets: A, T and three Ak in way 0, X, V and C in way 1
       picked.delete();
@@ -2388,7 +2401,8 @@
       snapshot_slots(snap);
 
       // Name the second victim at the first search read of way 0, make it bad at the next
-      // search read of way 1, and hit the other flows of X from the naming or from the flip
+      // search read of way 1 or at the naming, and hit the other flows of X from the naming or
+      // from the flip
       path_log.delete();
       path_done = 1'b0;
       path_watch = 1'b1;
@@ -2412,7 +2426,8 @@
           if (second >= 0) begin
             fork
               begin
-                wait_search(1, -1, named_at, flip_at, found_bucket);
+                if (timing == 2) flip_at = named_at;
+                else wait_search(1, -1, named_at, flip_at, found_bucket);
                 if (flip_at >= 0) begin
                   exec_flip(1, bucket_x, second, parity_bit);
                   flip_at = cycle;
@@ -2421,7 +2436,7 @@
                 end
               end
               begin
-                if (timing == 1) while (flip_at < 0 && !path_done) @(posedge clk);
+                if (timing != 0) while (flip_at < 0 && !path_done) @(posedge clk);
                 hit_until_done(others);
               end
             join
@@ -2439,6 +2454,10 @@
       second_old = make_pos(1, bucket_x, second);
       second_index = x_flows[second];
       last_read = last_search_read();
+
+      // The step at X reads the other bucket of each of its three candidates, the first read
+      // being the naming, and has taken its victim when the next step reads its own bucket
+      take_at = nth_search_read(0, named_at, 4);
       move_reads(flip_at, reads);
       $display(
           "[%0d] round %0d: bad slot %0d, victim at slot %0d made bad at %0d, outcome %0d with %0d moves, refreshes of X %0d before the last search read at %0d, move reads %p",
@@ -2454,7 +2473,7 @@
         if (reads.size() == 0) fail("no move read after the flip");
         // Count the rounds in which a refresh of X met the bad victim before the first move
         completed++;
-        if (refreshes_between(1, bucket_x, flip_at, reads[0]) > 0) begin
+        if (timing != 2 && refreshes_between(1, bucket_x, flip_at, reads[0]) > 0) begin
           if (bad_slot > second) met_above++;
           else met_below++;
         end
@@ -2476,9 +2495,14 @@
         want.clean = 1'b0;
         want.body_parity = want.body_parity ^ (11'h1 << (parity_bit - int'(RefParityLsb)));
         count = 0;
+        empty_slots = 0;
         for (int slot = 0; slot < FlowSlots; slot++) begin
           pos = make_pos(0, bucket_k[second], slot);
           now = peek_slot(pos);
+          if (!now.valid) begin
+            if (empty_slots == 0) empty_pos = pos;
+            empty_slots++;
+          end
           if (!now.valid || now.clean) continue;
           count++;
           second_new = pos;
@@ -2489,7 +2513,14 @@
                  pos_text(pos), slot_text(now), now.body_parity, want.flow_id,
                  want.body_parity));
         end
-        if (count != 1) begin
+        // A refresh may clear the victim while it is still a candidate, when it was made bad
+        // at the naming. Its move then writes the receiving slot empty.
+        scrubbed_early = count == 0 && empty_slots == 1 && timing == 2 && take_at >= 0 &&
+            refreshes_between(1, bucket_x, flip_at, take_at) > 0;
+        if (scrubbed_early && !ref_slot_zero(peek_slot(empty_pos)))
+          fail($sformatf("slot %s that the cleared victim's move wrote holds %s",
+                         pos_text(empty_pos), slot_text(peek_slot(empty_pos))));
+        if (count != 1 && !scrubbed_early) begin
           show_bucket(snap, 0, bucket_a);
           show_bucket(snap, 1, bucket_x);
           foreach (bucket_k[slot]) if (bucket_k[slot] >= 0) show_bucket(snap, 0, bucket_k[slot]);
@@ -2504,15 +2535,19 @@
                          pos_text(bad_pos), slot_text(now)));
         end_pos = bad_pos;
 
-        // One scrub, of the flow of T, and no flow lost or held twice
-        reg_expect(FlowRegScrubs, scrubs_before + 1);
-        reg_expect(FlowRegOccupancy, occupancy_before);
+        // One scrub, of the flow of T, or two with the victim cleared early, and no flow lost
+        // or held twice
+        reg_expect(FlowRegScrubs, scrubs_before + 1 + 32'(scrubbed_early));
+        reg_expect(FlowRegOccupancy, occupancy_before - 32'(scrubbed_early));
         fault_cleared(bad_pos);
-        fault_follows(second_old, second_new);
+        if (scrubbed_early) begin
+          fault_cleared(second_old);
+          emptied++;
+        end else fault_follows(second_old, second_new);
         check_table();
 
         // A deletion of each moved clean flow leaves no copy behind
-        scrub_moved_copy(second_index, second_new);
+        if (!scrubbed_early) scrub_moved_copy(second_index, second_new);
         cmd_delete(int'(first.table_id), first.key, result);
         expect_outcome(result, OutDeleted, "DELETE of the first victim");
         lookup_expect(int'(first.table_id), first.key, 1'b0, 16'h0000, 1'b0);
@@ -2527,7 +2562,8 @@
         expect_outcome(result, OutFull, "INSERT with a path through X");
         full_rounds++;
         second_cleared = path_slot_cleared >= 0;
-        if (second_cleared && path_slot_cleared <= last_read)
+        if (second_cleared && path_slot_cleared <= last_read &&
+            (timing != 2 || (take_at >= 0 && path_slot_cleared > take_at)))
           fail($sformatf("slot %s of the second victim was cleared at %0d, before the last search read at %0d",
                          pos_text(second_old), path_slot_cleared, last_read));
         hole_cleared = !peek_slot(bad_pos).valid;
@@ -2560,8 +2596,8 @@
       end
     end
     $display(
-        "[%0d] paths ended in the cleared slot in %0d rounds, %0d of them with a refresh of X after the flip, %0d with the cleared slot above the bad victim and %0d below it, full in %0d",
-        cycle, completed, met_above + met_below, met_above, met_below, full_rounds);
+        "[%0d] paths ended in the cleared slot in %0d rounds, %0d of them with a refresh of X after the flip, %0d with the cleared slot above the bad victim and %0d below it, %0d with the victim cleared before its step took it, full in %0d",
+        cycle, completed, met_above + met_below, met_above, met_below, emptied, full_rounds);
     if (met_below + met_above == 0)
       fail("no path ended in the cleared slot after a refresh of X met the bad victim");
   endtask
