@@ -231,19 +231,19 @@ The first RTL missed the capacity target (87.5% to 88.5% at a kick bound of 16),
      - A path a0, b1, b2 in which the victim of b1 has turned bad. A refresh of b1 during the moves scrubs that slot, and the last victim is then written into the lowest slot of its other bucket whose valid is clear, which is the scrubbed slot. The next move overwrites it with the earlier victim, and the last victim's flow is lost
      - High
      - No read-modify-write scrubs a slot on the path of a running ``INSERT``. A free slot is one whose valid is clear and that is not the old slot of a victim on the path
-     - ``flow_refresh_path``, ``tb_kac_flow_upd``
+     - ``flow_refresh_hole``, ``flow_refresh_search``, ``tb_kac_flow_upd`` and its assertion that no path slot is scrubbed
    * - F7
      - The rule that a victim scrubbed before its move leaves the slot that it would have taken empty kept both copies of an earlier victim that had already been copied, so a later ``DELETE`` removed one copy and the flow was still found
      - High
      - The rule is gone. A victim's slot is left as read from the step that takes it until its move, so every victim is moved
-     - ``flow_refresh_moves``, ``flow_refresh_search``
+     - ``flow_refresh_hole``, ``flow_refresh_moves``, ``flow_refresh_path``
    * - F8
      - The draft said that a search reads at most four buckets for each victim. Each step but the first also reads its current bucket again, so a search reads up to 5 x ``KICK_BOUND`` - 1 words, and the time bound of a failed ``INSERT`` built on the draft's figure was too small
      - Medium
      - The specification gives 5 x ``KICK_BOUND`` - 1 reads and a command time bound derived from it
-     - The generated-set tests, which count the reads of every ``INSERT``, and the assertion of ``kac_flow_upd`` that bounds a command's time
+     - The generated-set tests, which count the reads of every ``INSERT``, the testbench's check of the command time bound on every command, and the assertions of ``kac_flow_upd`` on the reads of a search and on a command's time
    * - F9
      - A bad victim whose old bucket a later move writes was covered by two rules at once: every write scrubs the bad slots of its word, and a started chain copies a bad victim as read. The outcome depended on which move came first
      - Medium
      - A victim's slot is never scrubbed while it is on the path, and a bad victim keeps its bad body parity in its new slot, where the aging scan or a later write scrubs it
-     - ``flow_refresh_search``, ``flow_f3_chain``
+     - ``flow_refresh_hole``, ``flow_f3_chain``
