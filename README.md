@@ -38,10 +38,10 @@ The ports, registers, table layouts, search order and update rules are specified
 | `dv/unit/` | Unit testbenches of kac_hash, kac_bloom, kac_rob, kac_walk with kac_match, kac_lpm_node and kac_flow_upd |
 | `dv/scripts/` | Classifier: table builder, rule-set generator, search model, CRC vectors. LPM engine: table builder, prefix generator and case writer (`kac_lpm_*.py`). Flow table: flow set and case generator (`kac_flow_*.py`) |
 | `dv/tests/cases/` | Test inputs written by the project: the reference document's example rule set and the CRC vectors with their generator's name |
-| `dv/formal/` | SymbiYosys proofs of kac_rob, kac_walk, kac_lpm_ctx and kac_lpm_walk |
+| `dv/formal/` | SymbiYosys proofs of kac_rob, kac_walk, kac_lpm_ctx, kac_lpm_walk, kac_flow_mem, kac_flow_match and kac_flow_upd, and the flow units' property checkers that every flow simulation binds in |
 | `dv/mutants/` | Mutant table, its scripts and the eqy proofs of equivalent mutants |
 | `dv/coverage/` | Coverage exclusions and the report that checks the test plan's cover points |
-| `dv/gate/` | Reset check of the synthesized netlist from unknown state, and cell models for the netlist in Verilator |
+| `dv/gate/` | Reset checks of the synthesized netlists from unknown state, the flow table's netlist wrapper for its testbench, and cell models for the netlist in Verilator |
 | `syn/` | Flow configuration, SDC, lint waivers, macro models, layout report |
 | `sw/` | C register headers `kac_regs.h`, `kac_lpm_regs.h` and `kac_flow_regs.h` |
 | `doc/` | Specification, microarchitecture and verification plan of each block, and the design review |
@@ -54,21 +54,23 @@ The tools are Verilator 5.052, slang, Yosys with `read_slang`, SymbiYosys with Y
 make ci
 ```
 
-which runs `make lint`, `make test`, `make elab`, `make coverage`, `make formal` and `make mutants` in turn, and took 55 minutes in `.ci/run` on eight cores while other builds ran beside it (test 27 minutes, of which about 24 build the flow table's testbench with C++ optimization, coverage 12, formal 3, mutants 13). It has not been measured on two cores. `make coverage` and `make formal` do not yet cover the flow table. `.ci/run` installs the Debian packages that the flow needs, checks the tools and calls `make ci`. Other targets:
+which runs `make lint`, `make test`, `make elab`, `make coverage`, `make formal` and `make mutants` in turn, and took 41 minutes in `.ci/run` limited to six cores with `taskset` (lint 22 s, test 678 s, elab 3 s, coverage 604 s, formal 223 s, mutants 936 s). On two cores it has not been measured whole on this tree. A `.ci/run` limited to two cores on an earlier state of the flow table's tests took 93 minutes (lint 37 s, test 1,986 s, elab 9 s, coverage 1,835 s, formal 442 s, mutants 1,258 s). Its coverage step failed, because the flow plan's cover-point rows were still being written, and its mutant table ran 79 of the 91 rows. `make mutants` alone on this tree, limited to two cores, took 2,103 s with its case generation, so the whole of `make ci` on two cores comes to about 107 minutes by these parts, within the 120 allowed but not well within. The flow table's testbench builds (about 170 CPU seconds each at -O0) and the mutant rows of the update engine's testbench are the largest parts. `.ci/run` installs the Debian packages that the flow needs, checks the tools and calls `make ci`. Other targets:
 
 | Target | What it does |
 |---|---|
 | `make lint` | Verilator `-Wall` and slang on the simulation build and the macro build of each block, and the testbenches. Waivers and their reasons are in `syn/lint_waivers.vlt`, and those of the flow table's build alone in `syn/lint_flow_waivers.vlt` |
 | `make test` | Generates the test cases of the three blocks, builds and runs every unit testbench and every top-level test with assertions on and random initial state, and prints the performance figures. A performance test fails when it misses its target |
 | `make elab` | Yosys reads each block whole, in its simulation and macro builds, and fails on an unintended latch, a combinational loop, or an undriven or multiply driven net |
-| `make coverage` | Line and branch coverage per unit, and every cover point of the verification plans of the classifier and the LPM engine, counted per group. The flow table is not yet measured |
-| `make formal` | SymbiYosys proofs of kac_rob, kac_walk, kac_lpm_ctx and kac_lpm_walk, each with a cover task |
+| `make coverage` | Line and branch coverage per unit, and every cover point of the verification plans of the three blocks, counted per group |
+| `make formal` | SymbiYosys proofs of kac_rob, kac_walk, kac_lpm_ctx, kac_lpm_walk, kac_flow_mem, kac_flow_match and kac_flow_upd, each with a cover task |
 | `make mutants` | Runs the rows of the mutant table `dv/mutants/mutants.tsv` whose `ci` column is yes, and runs the eqy proof that a surviving row names (`dv/mutants/equiv/`) |
-| `make synth` | Full-size synthesis of the three blocks on ASAP7 with cell counts per unit and slow-corner timing |
-| `make pnr` | Layout of each classifier unit with node memory reduced to 512 words, and of the LPM engine whole with 512 node words, and the sign-off table. Not part of CI |
+| `make synth` | Full-size synthesis of the three blocks on ASAP7 with cell counts per unit and slow-corner timing. `make synth-flow` runs the flow table's part alone |
+| `make pnr` | Layout of each classifier unit with node memory reduced to 512 words, and of the LPM engine whole at its full 2,048 node words, and the sign-off table. Not part of CI |
 | `make gate-test` | `example13` on the netlist of `make synth` with the ASAP7 cell models and the project's macro models. Not part of CI |
 | `make gate-reset` | The same netlist started from unknown state in Icarus, checking that every control output is known after reset. Not part of CI |
-| `make gate-lpm-test`, `make gate-lpm-reset` | The same two checks on the LPM engine's netlist, with `lpm_depths` as the test. `make gate` runs all four. Not part of CI |
+| `make gate-lpm-test`, `make gate-lpm-reset` | The same two checks on the LPM engine's netlist, with `lpm_depths` as the test. Not part of CI |
+| `make gate-flow-test`, `make gate-flow-reset` | The same two checks on the flow table's netlist of `make synth-flow`, with `flow_basic` as the test. `make gate` runs all six. Not part of CI |
+| `make test-flow` | The flow table's top-level tests and `tb_kac_flow_upd` alone |
 | `make run-<test>` | Runs one test, for example `make run-example13`, `make run-lpm_depths` or `make run-flow_basic` |
 
 `make test` ends with a line `N passed, M failed`. Tests listed in `dv/known_issues.txt` still run and count, but do not fail the target.
@@ -91,7 +93,7 @@ Each figure below was measured by the make target named beside it, on the full-s
 | Layout of each unit at 320 MHz, node memory reduced to 512 words: routing, DRC, setup and hold at WC and BC | every net routed, no DRC violation, no negative slack | 8 of 8 units clean: kac_walk, kac_hash, kac_match and kac_rob by `make pnr` on the 1.1 RTL, the other four by its steps run by hand on the 1.0 RTL | `make pnr` |
 | Gate-level run of `example13` on the synthesized netlist, and control outputs known after reset from unknown state | pass | both pass on the full-size netlist | `make gate-test`, `make gate-reset` |
 | SRAM bits per IPv4 rule at 4,096 rules (filter, root table and nodes, words times width) | at most 260 | 259.25 | array sizes of `rtl/kac_pkg.sv` |
-| Tests of the three blocks | all pass, and every figure meets its target | 112 passed, 10 failed, the 10 being the classifier's six and the flow table's four missed targets, all listed as known issues (6 unit testbenches, 44 classifier, 37 LPM engine and 35 flow table top-level tests) | `make test` |
+| Tests of the three blocks | all pass, and every figure meets its target | 126 passed, 6 failed, the 6 being the classifier's missed targets, all listed as known issues (6 unit testbenches, 44 classifier, 37 LPM engine and 45 flow table top-level tests) | `make test` |
 | Line and branch coverage per unit | at least 90% | 96.8% to 100% lines, 99.2% to 100% branches | `make coverage` |
 | Cover points of the test plan | every point hit | 50 of 50 in five groups | `make coverage` |
 | Proofs | proved | kac_rob and kac_walk proved by k-induction at reduced sizes (kac_rob 8 result slots, kac_walk 4 pool entries, 4 node words per bank and 3 contexts), and all 15 cover statements reached | `make formal` |
@@ -168,13 +170,13 @@ Each figure was measured by the make target named beside it on the full-size eng
 | Proofs | proved | kac_lpm_ctx (eight contexts) and kac_lpm_walk (eight contexts, four node words) proved by k-induction, and every cover statement of both reached | `make formal` |
 | Gate-level run of `lpm_depths` on the synthesized full-size netlist, and control outputs known after reset from unknown state | pass | both pass | `make gate-lpm-test`, `make gate-lpm-reset` |
 | Mutants, 30 rows drawn across the LPM units and the shared AXI4-Lite slave (M33 to M62) | every mutant killed or proved equivalent, at most two waived | 29 killed, M41 proved equivalent by eqy, none waived | `make mutants` |
-| Layout of `kac_lpm_top` whole at 320 MHz with 512 node words | every net routed, no DRC violation, no negative slack at WC and BC | **not met**: in two attempts detailed routing did not finish; global routing had no overflow and no negative estimated slack (see the known issues) | `make pnr` |
+| Layout of `kac_lpm_top` whole at 320 MHz with its full 2,048 node words | every net routed, no DRC violation, no negative slack at WC and BC | **not met**: in two attempts detailed routing did not finish; global routing had no overflow and no negative estimated slack (see the known issues) | `make pnr` |
 
 Cells per unit from `make synth`: kac_lpm_ctx 5,771, kac_lpm_node 4,692, kac_lpm_reg 4,648 (with kac_axil_slave) and kac_lpm_walk 1,186, with the node memory in 27 fakeram7_2048x39 macros. The worst synthesized path runs from the head index of the context ring through the arbiter to the address pins of the 27 node-memory macros, driven by one gate before placement.
 
 ## Flow table
 
-The flow table returns, for a five-tuple key and a table ID, the 16-bit action and 16-bit flow ID of the stored flow with that key, or a miss with the table's default action. It holds 8,192 flows in any mix of IPv4 and IPv6 keys across eight run-time tables, in two ways of 1,024 buckets with four slots each. The hardware places each flow by cuckoo hashing, moving resident flows to their other bucket to make room, and ages out flows that no lookup hits. The block is complete at its top level with its tests. It is not yet released: its coverage, proofs, gate-level checks and layout are still to come (see the known issues).
+The flow table returns, for a five-tuple key and a table ID, the 16-bit action and 16-bit flow ID of the stored flow with that key, or a miss with the table's default action. It holds 8,192 flows in any mix of IPv4 and IPv6 keys across eight run-time tables, in two ways of 1,024 buckets with four slots each. The hardware places each flow by cuckoo hashing, moving resident flows to their other bucket to make room, and ages out flows that no lookup hits. The block is complete at its top level with its tests, coverage, proofs, mutants and gate-level checks. It is not yet released: its cell count is above its target and it has no layout (see the known issues).
 
 ```
  key bus ---> kac_flow_front ---> kac_flow_mem ---> kac_flow_match ---> result bus
@@ -191,12 +193,12 @@ Features:
 
 - Key bus in the classifier's key format (table ID, 8-bit tag, 296-bit key) and result bus (tag, hit, action, flow ID, parity-error flag) with valid/ready handshakes. Results leave in key order. With no updates a lookup is accepted every cycle.
 - Per-table key type and default action. An IPv4 table ignores the upper 96 bits of both addresses.
-- Host commands through the AXI4-Lite port: `INSERT` (update in place, free slot of the emptier bucket, or a cuckoo path of up to `KICK_BOUND` victims moved from the end of the path back), `DELETE`, `SEARCH`, `READ` and `INVALIDATE` by position, and `FLUSH` of one table or all. The write response of `COMMAND` follows the command's completion, and `STATUS` gives its outcome.
+- Host commands through the AXI4-Lite port: `INSERT` (update in place, free slot of the emptier bucket, or a cuckoo path of up to `KICK_BOUND` victims found by a search that reads the other bucket of every candidate before it picks a victim, and moved from the end of the path back), `DELETE`, `SEARCH`, `READ` and `INVALIDATE` by position, and `FLUSH` of one table or all. The write response of `COMMAND` follows the command's completion, and `STATUS` gives its outcome.
 - Every change is a read-modify-write of bucket words during which no lookup reads, so a lookup sees a bucket pair before or after it, and no installed flow is ever missing from its buckets during a move.
 - Aging by a sweep of steps, one bucket index every `AGE_PERIOD` cycles, with refreshes on hits and a 16-entry eviction queue that the host pops.
 - Valid stored three times and read by majority, and parity over twelve slices of every slot. A bad slot is never a hit, is flagged on the result, and is cleared as a scrub by the next write of its bucket. Counters of lookups, hits, parity errors, insertions, failed insertions, deletions, evictions and scrubs, and an occupancy register.
 
-The ports, registers, slot layout, hash, commands and their outcomes, aging and the outcome wherever requests meet are specified in [Kerry-ACL flow table interface specification](doc/flow_interface.rst). The units are described in [Kerry-ACL flow table microarchitecture](doc/flow_microarchitecture.rst) and the tests in [Kerry-ACL flow table verification plan](doc/flow_verification_plan.rst). The findings of the plan's review are rows F1 to F5 of [Design review](doc/design_review.rst). Software sees the table through [sw/kac_flow_regs.h](sw/kac_flow_regs.h).
+The ports, registers, slot layout, hash, commands and their outcomes, aging and the outcome wherever requests meet are specified in [Kerry-ACL flow table interface specification](doc/flow_interface.rst). The units are described in [Kerry-ACL flow table microarchitecture](doc/flow_microarchitecture.rst) and the tests in [Kerry-ACL flow table verification plan](doc/flow_verification_plan.rst). The findings of the plan's review are rows F1 to F5 of [Design review](doc/design_review.rst), and those of the review of the lookahead search rows F6 to F9. Software sees the table through [sw/kac_flow_regs.h](sw/kac_flow_regs.h).
 
 ### Measured results
 
@@ -206,16 +208,21 @@ Each figure was measured by the make target named beside it on the full-size tab
 |---|---|---|---|
 | Throughput, 20,000 lookups at 90% occupancy (7,373 flows), half hitting, no back-pressure, no updates | at most 1.05 cycles per lookup | 1.00 | `make test` (`flow_throughput`) |
 | Throughput with the host inserting and deleting back to back at 90% occupancy and aging at its shortest period | at most 8.6 cycles per lookup | 2.80 | `make test` (`flow_throughput_updates`) |
-| Latency on an idle engine, key acceptance to result valid | at most 12 cycles | 5 | `make test` (`flow_latency`) |
-| Occupancy at the first failed insertion into an empty table, default kick bound 16, four generated flow sets | above 90% for each set | **88.51, 87.87, 87.90, 87.50** | `make test` (`flow_capacity_0` to `flow_capacity_3`) |
-| Mean insertion time at 90% occupancy, `COMMAND` write acceptance to its response, lookups at the port rate | at most 64 cycles | 28.79 | `make test` (`flow_insert_time`) |
+| Latency on an idle engine, key acceptance to result valid | at most 12 cycles | 4 | `make test` (`flow_latency`) |
+| Occupancy at the first failed insertion into an empty table, default kick bound 16, four generated flow sets | above 90% for each set | 94.43, 94.57, 91.92, 94.82 | `make test` (`flow_capacity_0` to `flow_capacity_3`) |
+| Mean insertion time at 90% occupancy, `COMMAND` write acceptance to its response, lookups at the port rate | at most 64 cycles | 24.01 | `make test` (`flow_insert_time`) |
 | SRAM bits per flow at 8,192 flows (2 x 1,024 words of 1,400 bits) | at most 352 | 350 by array size, 384 in the 48 fakeram7_256x256 macros | array size of `rtl/kac_flow_pkg.sv`, macros of `make synth` |
-| Standard cells outside macros, full size | fewer than 30,000 | **75,086** | `make synth` |
-| Setup slack at the slow corner (WC), 320 MHz, synthesized netlist with ideal clocks | not negative | +1,390 ps worst | `make synth` |
-| Tests | all pass, and every figure meets its target | 35 top-level tests and `tb_kac_flow_upd`: all pass but the four capacity tests | `make test` |
-| Mutants, 30 rows drawn across the flow table's units (M63 to M92) | every mutant killed or proved equivalent, at most two waived | **27 killed. M64, M65 and M70 survive their tests and are not run in CI** | `make mutants` |
+| Standard cells outside macros, full size | fewer than 30,000 | **49,951** | `make synth-flow` (the flow part of `make synth`) |
+| Setup slack at the slow corner (WC), 320 MHz, synthesized netlist with ideal clocks | not negative | +1,267 ps worst | `make synth-flow` |
+| Tests | all pass, and every figure meets its target | 45 of 45 top-level tests and `tb_kac_flow_upd` pass | `make test`, `make test-flow` |
+| Line and branch coverage per unit | at least 90% | 100% of lines and branches in each of the six units | `make coverage` |
+| Cover points of the flow verification plan | every point hit | 101 of 103; the other two cannot occur or need 2^32 results, and the plan gives the reason for each | `make coverage` |
+| Proofs | proved | kac_flow_mem (two buckets per way) by PDR, unbounded; kac_flow_match by k-induction; kac_flow_upd's command time bound by k-induction at four buckets per way and kick bound 1; a key installed before a move chain stays in one of its buckets, bounded at 30 cycles, against 72 for the longest command at that size; every cover statement reached | `make formal` |
+| Mutants, 31 rows across the flow table's units (M63 to M101, without the eight whose code was rewritten) | every mutant killed or proved equivalent, at most two waived | 28 killed, M64 proved equivalent by eqy, M70 and M98 waived | `make mutants` |
+| Gate-level run of `flow_basic` on the synthesized full-size netlist, and control outputs known after reset from unknown state | pass | both pass | `make gate-flow-test`, `make gate-flow-reset` |
+| Layout of `kac_flow_top` whole at 320 MHz | every net routed, no DRC violation, no negative slack at WC and BC | **not run** (see the known issues) | `make pnr` |
 
-Cells per unit from `make synth`: kac_flow_upd 31,222, kac_flow_mem 21,498 (almost all of them the four-to-one row multiplexers and buffers of the macro tiling, 2,800 bits wide), kac_flow_match 9,253, kac_flow_age 5,805, kac_flow_reg 4,572 (with kac_axil_slave), the front end's CRC-32 1,443, and 1,293 cells of the front end's registers, which synthesis places at the top level. The worst synthesized path runs from the result queue's head index through the room count and the arbiter to the row registers of the macro tiling.
+Cells per unit from `make synth-flow`: kac_flow_upd 23,184, kac_flow_match 9,212, kac_flow_mem 6,900 (the one-hot row selects of the 48 macros), kac_flow_reg 4,733 (with kac_axil_slave), kac_flow_age 3,518, the front end's CRC-32 1,426, and 978 cells of the front end's and memory's registers, which synthesis places at the top level. The worst synthesized path runs from the result queue's head index through the room count and the arbiter to the row-select registers of the way RAMs. `make gate-flow-test` and `make gate-flow-reset` need the netlist of `make synth-flow` (about 3 minutes). The first takes about 9 minutes, half of it to build the testbench on the netlist, and the second about 2.
 
 ## Known issues
 
@@ -232,16 +239,20 @@ Each line is a missed target, a check not yet run, or a weakness that is known. 
 - The classifier's `regs` test does not check the read-back of unaligned addresses or of the `LENGTH1` to `LENGTH4` bits above length 32 of an IPv4 table, which the interface specification defines.
 - The filter words carry no parity, as specified. A flipped filter bit makes the lookups that use it miss their rules without an error flag, and no test injects one.
 - A test that fails stops before it writes coverage, so the failing performance tests add nothing to `make coverage`.
-- LPM engine: the layout target is missed. `make pnr` lays out `kac_lpm_top` whole with 512 node words in ten fakeram7_256x256 macros, and in two attempts detailed routing did not finish. Both placed the engine, built its clock tree and ended global routing with no overflow and no negative slack estimated from the global routes at WC (+346 ps and then +4.6 ps of setup, the second with +0.16 ps of hold). The first, with two threads, had done about 40% of the router's first iteration after two hours and was stopped. The second, with four threads beside a classifier layout, was killed by the machine's memory limit at 17.4 GB after 20 minutes of detailed routing, 10% into the first iteration. No routed DRC, slack or unrouted-net figure of the engine exists, so this release has no layout sign-off of the LPM engine.
+- LPM engine: the layout target is missed. `make pnr` lays out `kac_lpm_top` whole at its full 2,048 node words, in 27 fakeram7_2048x39 macros on a 500 x 420 um die at 48% utilization, and in two attempts at that size detailed routing did not finish. Both placed the engine, built its clock tree and ended global routing with no overflow (4.79% of the routing resources used, 644,174 um of wire) and +2.85 ns of worst setup slack estimated from the global routes at WC. The first was stopped in detailed routing when its machine was shut down. The second ran its detailed routing twice from the global routes: with four threads the router's memory rose to 19.7 GB, 1.5 GB a minute, at 12% of its first iteration, and with one thread it held 11.5 GB at 10% of the first iteration after 11 minutes, which puts one iteration near two hours. Both were stopped to keep the machine's other builds alive. No routed DRC, slack or unrouted-net figure of the engine exists. The earlier layouts at 512 node words did not finish detailed routing either.
 - Three mutants change only a reset value (M21, M30, M41) and survive their tests. `make mutants` proves each equivalent to the design with eqy's sby strategy. M21 is proved with every register of kac_rob except arrive_q and arrive_complete_q matched by name, and M30 on kac_walk_sched under a harness that lets only contexts allocated since reset request, which kac_walk meets but which the proof does not show.
 - LPM engine: the long update test holds 4,080 to 4,096 prefixes, not exactly 4,096, and its table was shaped by 4,000 earlier updates that the test does not replay. The table builder checks each update of the long sequence only in the address range of the rewritten node, and the whole table every 250 updates. The testbench checks every result of the test against the linear-search model.
 - LPM engine: `lpm_root_then_commit` needs its fast host port and unstalled keys and results to see a key cross another table's root write and a later commit. Its seed then changes nothing, so the test is one fixed sequence.
 - LPM engine: the testbench keeps 32 model versions. A result stalled across more than 31 publishes would stop the test with a testbench error, not a design failure. No test stalls that long.
 - LPM engine: the proofs assume that commits come at most once in three cycles and, for kac_lpm_walk, model the compare stage and the context unit by assumptions. The kac_lpm_ctx proof assumes that a walk ends within 106 cycles, which the kac_lpm_walk proof shows.
-- Flow table: the capacity target is missed. At the default kick bound of 16 the first failed insertion into an empty table comes at 88.51%, 87.87%, 87.90% and 87.50% occupancy on the four generated flow sets, against above 90% (`make test`, `flow_capacity_0` to `flow_capacity_3`). The miss is in the search rule, not in the RTL: a model of the rule in Python gives the same range. A search that reads the other bucket of every candidate before it picks a victim reached about 94% in the same model, and is not yet built.
-- Flow table: the cell target is missed, with 75,086 cells outside macros against fewer than 30,000 (`make synth`). The update engine has 31,222 cells, most of them its two 1,400-bit bucket buffers and the multiplexers that form the words it writes, and the macro tiling of the two ways has 21,498, most of them the four-to-one row multiplexers of 2,800 read bits that the 256-word macros need at 1,024 buckets. The plan's estimate of about 22,000 cells left both out. The RAM outputs hold their data from a locking read to its write, so the update engine could form its writes from them without the buffers, and that has not been tried.
-- Flow table: not yet measured by `make coverage`, no SymbiYosys proof of its units in `make formal` (the units carry the properties as immediate assertions for a proof, and as concurrent assertions that run in every simulation), no gate-level run, and no layout.
-- Flow table: of the 30 mutant rows drawn across its units (M63 to M92), 27 are killed and run in CI. M64 and M70, which change a reset value, and M65, which delays an aging step by one cycle, survive their tests and do not run in CI until they have a test or an equivalence proof.
-- Flow table: when a victim turns bad during a move chain and a refresh writes the bucket of its old slot between two moves, that refresh scrubs the old slot and counts the flow out of `OCCUPANCY`, and the flow's copy, which is also bad, is counted out again when it is scrubbed, so the occupancy ends one low. A fix that leaves the old slot to the next move is not yet in the design or its tests. No test injects a fault with that timing.
+- Flow table: the cell target is missed, with 49,951 cells outside macros against fewer than 30,000 (`make synth-flow`), after two rounds of reduction from 75,086. The update engine now forms its writes from the RAM outputs, which hold a locking read's data until its write, and keeps one 1,400-bit bucket buffer instead of two, and the way RAMs select their row output with a one-hot AND-OR. The engine still has 23,184 cells, most of them the multiplexers that form two 1,400-bit write words slot by slot, its bucket buffer with its way multiplexer and about 3,150 buffers of wide fan-out, and the match unit has 9,212, most of them its eight 300-bit compares and parity trees. The plan's estimate of about 22,000 cells left out the write-word multiplexers and the macro tiling.
+- Flow table: the layout target is missed, because `make pnr` has not been run on `kac_flow_top`. The block has 48 fakeram7_256x256 macros and about 50,000 cells, more than the LPM engine, whose detailed routing did not fit beside the other builds of this machine (see above). No routed figure of the flow table exists.
+- Flow table: two mutants survive under a waiver, the two that the mutant table allows, without an eqy proof. M70 changes the reset value of the memory arbiter's turn bit, which the init sweep sets before any lookup, and an eqy proof under that environment did not close, because the matched grant outputs cut the arbiter's feedback. M98 changes the reset value of a bit that is set before every read of it.
+- Flow table: the gate-level run is `flow_basic` alone, with the fast host port. A generated-set test cannot run on the netlist, because its read-back of the table reaches RAM arrays that the netlist does not have.
+- Flow table: a candidate slot that turns bad and is scrubbed by a refresh before its step takes it as victim is still taken, and its move writes the receiving slot empty. No flow is lost, and the specification states it, but the `STATUS` moves field counts that victim.
+- Flow table: `flow_refresh_search` and `flow_refresh_hole` need a refresh to come during the search in some round. The specification allows an engine to hold refreshes until the moves, and such an engine would fail these tests without breaking a rule. In `flow_refresh_hole` every round completes its path, so its checks of a search that ends full have not run.
+- Flow table: two flipped valid copies of one victim make its move write an empty slot, and that flow is lost. This is outside the single-fault model of the parity design.
+- Flow table: the key is masked and hashed in the cycle of its acceptance, straight from the input ports, which relies on the input delay of the SDC (625 ps at 320 MHz). Synthesis gives that path +1,850 ps of slack with ideal wires.
+- Flow table: a write of `AGE_CTRL` that sets the enable while aging is already on does not restart the period counter, and a raised `AGE_PERIOD` while a step waits, and the saturation of the step timer, are checked only by assertions.
+- Flow table: the coverage exclusions of `dv/coverage/exclusions.vlt` name line ranges, and must be redone whenever a flow unit changes. The report fails when an excluded range no longer holds the names that its reason gives.
 - Flow table: with `AGE_LIMIT` 1 a flow is evicted at the first step at its index whatever its hits, because a hit on a slot of age zero posts no refresh. The specification states it. At limits of 2 and more a flow hit within the last limit minus one sweeps is kept.
-- Flow table: `flow_throughput_updates` does not check that the host's updates last through the whole measured span of lookups. `flow_init` checks that a read and a `COMMAND` write are taken within half the init sweep, not in its first cycle, and no flow test offers the write address and data of the host port in different cycles.
