@@ -246,6 +246,7 @@ Each line is a missed target, a check not yet run, or a weakness that is known. 
 - LPM engine: the testbench keeps 32 model versions. A result stalled across more than 31 publishes would stop the test with a testbench error, not a design failure. No test stalls that long.
 - LPM engine: the proofs assume that commits come at most once in three cycles and, for kac_lpm_walk, model the compare stage and the context unit by assumptions. The kac_lpm_ctx proof assumes that a walk ends within 106 cycles, which the kac_lpm_walk proof shows.
 - Flow table: the cell target is missed, with 49,951 cells outside macros against fewer than 30,000 (`make synth-flow`), after two rounds of reduction from 75,086. The update engine now forms its writes from the RAM outputs, which hold a locking read's data until its write, and keeps one 1,400-bit bucket buffer instead of two, and the way RAMs select their row output with a one-hot AND-OR. The engine still has 23,184 cells, most of them the multiplexers that form two 1,400-bit write words slot by slot, its bucket buffer with its way multiplexer and about 3,150 buffers of wide fan-out, and the match unit has 9,212, most of them its eight 300-bit compares and parity trees. The plan's estimate of about 22,000 cells left out the write-word multiplexers and the macro tiling.
+- CI on two cores is not well within its 120 minutes: its parts, measured limited to two cores, add up to about 107 minutes, and the whole of `.ci/run` has not been run on two cores on this tree (see Build and test).
 - Flow table: the layout target is missed, because `make pnr` has not been run on `kac_flow_top`. The block has 48 fakeram7_256x256 macros and about 50,000 cells, more than the LPM engine, whose detailed routing did not fit beside the other builds of this machine (see above). No routed figure of the flow table exists.
 - Flow table: two mutants survive under a waiver, the two that the mutant table allows, without an eqy proof. M70 changes the reset value of the memory arbiter's turn bit, which the init sweep sets before any lookup, and an eqy proof under that environment did not close, because the matched grant outputs cut the arbiter's feedback. M98 changes the reset value of a bit that is set before every read of it.
 - Flow table: the gate-level run is `flow_basic` alone, with the fast host port. A generated-set test cannot run on the netlist, because its read-back of the table reaches RAM arrays that the netlist does not have.
