@@ -83,7 +83,7 @@ Bus rules
 
 The key bus and the result bus follow the usual valid/ready rules. A transfer takes place in a cycle where valid and ready are both high. Once valid is asserted, it stays asserted and the payload stays stable until the transfer. Ready may depend on valid.
 
-Results leave in the order in which their keys were accepted, exactly one result for every accepted key. The receiver may hold ``res_ready_i`` low for any number of cycles. The block then stops accepting keys once its result queue is full, and resumes without loss. ``key_ready_o`` can also be low while the update engine uses the flow memory, but a lookup that has been accepted reads the memory within four cycles of the update engine's claim, as long as the result bus is not stalled and eight refreshes are not waiting to be applied. Lookups that hit aged flows faster than their refreshes are applied are slowed to the rate of the refreshes.
+Results leave in the order in which their keys were accepted, exactly one result for every accepted key. The receiver may hold ``res_ready_i`` low for any number of cycles. The block then stops accepting keys once its result queue is full, and resumes without loss. With results held it takes at most nine keys, eight for the result queue and one waiting for room. ``key_ready_o`` can also be low while the update engine uses the flow memory, but a lookup that has been accepted reads the memory within four cycles of the update engine's claim, as long as the result bus is not stalled and eight refreshes are not waiting to be applied. Lookups that hit aged flows faster than their refreshes are applied are slowed to the rate of the refreshes.
 
 The host port accepts one write and one read at a time. A write is accepted when both its address and its data are present, in the same cycle for both channels. Its response is given after the write has taken full effect, and for ``COMMAND`` after the command has completed, which may take thousands of cycles. A read is answered in a later cycle, and reads are answered while a command runs. A read and a write may be accepted in the same cycle. A read of a register in the cycle its write takes effect returns the old or the new value, the order being free.
 
@@ -293,7 +293,7 @@ Aging is off after reset. When ``AGE_CTRL`` enables it, the block runs an aging 
 - A valid, clean, non-static slot with a refresh pending gets age 0. A hit on a slot whose age is not zero posts a refresh, and a hit whose read came before the step's read counts even when its refresh has not yet been applied. A hit on a slot whose age is zero posts nothing.
 - Any other valid, clean, non-static slot gets its age plus one. When that value reaches or passes ``AGE_LIMIT``, the slot is cleared instead, counted as an eviction and out of the occupancy, and its table ID and flow ID are pushed into the eviction queue, way 0 before way 1 and slot 0 first.
 
-The period counter restarts when a step is taken, so steps are taken at least ``AGE_PERIOD`` cycles apart. When nothing makes a step wait, each step is taken exactly ``AGE_PERIOD`` cycles after the one before, and its read-modify-write follows within eight cycles. A write of ``AGE_PERIOD`` applies at once to the wait for the next step, counted from the last step taken. A due step waits while the eviction queue has fewer than eight free entries, while a command runs, and behind pending refreshes. While it waits no further step is due, so no step is skipped and no eviction report is lost, and the sweep is slowed. Disabling aging stops steps that are not yet taken and keeps the scan index. A step that was already due when the write of ``AGE_CTRL`` was accepted may still be taken. Enabling it restarts the period counter. ``AGE_LIMIT`` applies to the steps taken after its write.
+The period counter restarts when a step is taken, so steps are taken at least ``AGE_PERIOD`` cycles apart. When nothing makes a step wait, each step is taken exactly ``AGE_PERIOD`` cycles after the one before, and its read-modify-write follows within eight cycles. A write of ``AGE_PERIOD`` applies at once to the wait for the next step, counted from the last step taken. A due step waits while the eviction queue has fewer than eight free entries, while a command runs, and behind pending refreshes. While it waits no further step is due, so no step is skipped and no eviction report is lost, and the sweep is slowed. Disabling aging stops steps that are not yet taken and keeps the scan index. A step that was already due when the write of ``AGE_CTRL`` was accepted may still be taken. Setting the enable while aging is off restarts the period counter. A write that leaves it set does not. ``AGE_LIMIT`` applies to the steps taken after its write.
 
 A hit on a valid, non-static slot whose age is not zero posts a refresh of its position, and the block sets that slot's age to zero with a read-modify-write of the one bucket. A refresh applies only to a valid, clean slot and leaves its other fields as they are. A refresh that names a slot whose flow has moved or been deleted since the hit changes the age of what is there now, which can only delay an eviction. Refreshes are never dropped.
 
@@ -334,7 +334,7 @@ The counters are 32 bits wide, wrap, and are cleared only by reset.
    * - ``SCRUBS``
      - Bad slots cleared by any read-modify-write
 
-A counter or ``OCCUPANCY`` read includes every event of the commands whose write response came before the read address was accepted, and every result that left before it. An event in the cycle of the read may or may not be included.
+A counter or ``OCCUPANCY`` read includes every event of the commands whose write response came before the read address was accepted, and every result that left before it. An event in the cycle of the read may or may not be included. Events after that cycle are not included.
 
 Registers
 ---------
@@ -509,4 +509,4 @@ Reset
 
 While ``rst_ni`` is low, no transfer is accepted on any port: ``key_ready_o``, ``s_axi_awready_o``, ``s_axi_wready_o`` and ``s_axi_arready_o`` are low, and ``res_valid_o``, ``s_axi_bvalid_o`` and ``s_axi_rvalid_o`` are low. Every lookup in flight is dropped without a result, and a host access in progress is dropped without a response.
 
-After reset the block writes every bucket word of both ways empty, one index per cycle for both ways at once, which takes B cycles. The sweep ends B + 1 cycles after reset ends. During this init sweep ``key_ready_o`` is low and a command written to ``COMMAND`` is held until the sweep ends. Register reads and writes other than ``COMMAND`` are accepted from the first cycle after reset. So every reset empties the table. The counters, ``OCCUPANCY``, the eviction queue and the refreshes are cleared, the aging scan restarts at bucket index 0, the settings take their reset values and aging is off. The flow memory holds no state that survives a reset.
+After reset the block writes every bucket word of both ways empty, one index per cycle for both ways at once, which takes B cycles. Counting the first cycle after reset as cycle 0, ``key_ready_o`` first rises in cycle B + 1. During this init sweep ``key_ready_o`` is low and a command written to ``COMMAND`` is held until the sweep ends. Register reads and writes other than ``COMMAND`` are accepted from the first cycle after reset. So every reset empties the table. The counters, ``OCCUPANCY``, the eviction queue and the refreshes are cleared, the aging scan restarts at bucket index 0, the settings take their reset values and aging is off. The flow memory holds no state that survives a reset.

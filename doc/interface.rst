@@ -320,7 +320,7 @@ Tries
 
 A trie holds rules of one key type whose source prefixes hash to one k1, and possibly rules of several tables of that type, because the match compares the table ID. It is a binary trie on the destination address. The root is at depth 0, and the child of a node at depth d is chosen by destination bit W-1-d, where W is 32 for IPv4 and 128 for IPv6 and bit W-1 is the most significant bit of the address. The left child is taken for a zero bit.
 
-Every node holds either a list of ordinary rules or one priority rule. Ordinary rules have a destination prefix of exactly the node's depth and path. They are chained by the next pointer in ascending rule ID, and only the first word of the list (the head) carries the node's child pointers. A priority rule is the lowest-ID rule of the node's subtree, moved up into a node that would otherwise be empty. It sits alone, with the priority flag set and a null next pointer. A node at depth W has no children.
+Every node holds either a list of ordinary rules or one priority rule. Ordinary rules have a destination prefix of exactly the node's depth and path. They are chained by the next pointer in ascending rule ID, and only the first word of the list (the head) carries the node's child pointers. A priority rule is the lowest-ID rule of the node's subtree, moved up into a node that would otherwise be empty. It sits alone, with the priority flag set and a null next pointer. Every word after the head must have the priority flag clear, or the result of a lookup that reads it is undefined. A node at depth W has no children.
 
 Each table also has a wildcard trie, named by its ``WILDCARD`` register. It holds the table's rules of source length 0 and any rule that could not be placed in the trie of its k1, for example because that k1's trie already holds the other key type.
 
@@ -467,7 +467,7 @@ Writes to read-only registers have no effect and are answered OKAY.
 
 Bit 0 of the length vector is the valid bit of the wildcard trie. It reads as ``WILDCARD`` bit 31, and writes to it through ``LENGTH0`` are ignored. An IPv4 table uses lengths 1 to 32 only. The bits above 32 are stored and read back as written, but they are ignored while the key type is IPv4.
 
-Counters count results as they leave on the result bus, wrap at 2^32 and are cleared only by reset. A counter read includes every result that left before the read address was accepted. A result that leaves in the cycle of the read may or may not be included.
+Counters count results as they leave on the result bus, wrap at 2^32 and are cleared only by reset. A counter read includes every result that left before the read address was accepted. A result that leaves in the cycle of the read may or may not be included. Results that leave after that cycle are not included.
 
 Commits
 ~~~~~~~
@@ -536,7 +536,7 @@ When requests meet, the outcome is as follows.
    * - A commit while lookups are in flight
      - Each lookup reads the word either before or after the commit. With the update steps above, each result equals that of the old or the new table
    * - A write to ``KEY_TYPE``, ``BOUND`` or ``DEFAULT_ACTION`` while keys of that table are in flight
-     - Keys accepted before the write's response use the old or the new value, and the order is free. Keys accepted after it use the new value. In-flight lookups keep the value they latched
+     - Keys accepted up to the write's acceptance cycle use the old value. Keys accepted after it and before its response use the old or the new value, and the order is free. Keys accepted after the response use the new value. In-flight lookups keep the value they latched
    * - A length-vector write while keys of that table are in flight
      - The vector is read when the lookup starts hashing, at or after its acceptance, so a lookup in flight may use either value. The update steps keep either value correct
    * - A ``WILDCARD`` write while keys of that table are in flight

@@ -99,7 +99,7 @@ Each figure below was measured by the make target named beside it, on the full-s
 | Proofs | proved | kac_rob and kac_walk proved by k-induction at reduced sizes (kac_rob 8 result slots, kac_walk 4 pool entries, 4 node words per bank and 3 contexts), and all 15 cover statements reached | `make formal` |
 | Mutants | every mutant killed or proved equivalent, at most two waived | 28 killed, 2 proved equivalent by eqy (M21, M30), none waived (rows M01 to M32 without M18, whose line moved into the shared AXI4-Lite slave, and M27, whose line was removed) | `make mutants` |
 
-Cells per unit from `make synth` on the current RTL: kac_walk 15,402, kac_hash 10,050, kac_match 7,525, kac_bloom 5,237, kac_reg 4,730 (with kac_axil_slave), kac_root 2,661, kac_keyq 1,335, kac_rob 913. At release 1.0 the same target gave 48,678 cells and +212 ps. Since then kac_reg takes its host-port handshakes from the shared AXI4-Lite slave and returns the release version, and the counts of the other units moved by up to 233 cells with no change to their RTL. The macros are 14 fakeram7_2048x39, 2 fakeram7_64x256, 8 fakeram_32x46 and 19 fakeregfile_32x46. The key store, the trie-queue pool and the result slots use the register files. `make gate-test` and `make gate-reset` need the netlist of `make synth` (about 3 minutes) and then take about 4 minutes.
+Cells per unit from `make synth` on the current RTL: kac_walk 15,402, kac_hash 10,050, kac_match 7,525, kac_bloom 5,237, kac_reg 4,730 (with kac_axil_slave), kac_root 2,661, kac_keyq 1,335, kac_rob 913. At release 1.0 the same target gave 48,678 cells and +212 ps. Since then kac_reg takes its host-port handshakes from the shared AXI4-Lite slave and returns the release version, and the counts of the other units moved by up to 233 cells with no change to their RTL. The macros are 14 fakeram7_2048x39, 2 fakeram7_64x256, 8 fakeram_32x46 and 19 fakeregfile_32x46. The key store, the trie-queue pool and the result slots use the register files. Every RAM and register-file macro must hold its read data while it is disabled and leave them unchanged on a write, as the models in `syn/models` do. `make gate-test` and `make gate-reset` need the netlist of `make synth` (about 3 minutes) and then take about 4 minutes.
 
 Verilator counts coverage per statement block, so its line figures are coarser than a count of source lines. Two statement blocks of kac_reg and one branch of kac_walk are not covered, and in the LPM engine one branch each of kac_lpm_ctx and kac_lpm_walk.
 
@@ -256,6 +256,6 @@ Each line is a missed target, a check not yet run, or a weakness that is known. 
 - Flow table: `flow_refresh_search` and `flow_refresh_hole` need a refresh to come during the search in some round. The specification allows an engine to hold refreshes until the moves, and such an engine would fail these tests without breaking a rule. In `flow_refresh_hole` every round completes its path, so its checks of a search that ends full have not run.
 - Flow table: two flipped valid copies of one victim make its move write an empty slot, and that flow is lost. This is outside the single-fault model of the parity design.
 - Flow table: the key is masked and hashed in the cycle of its acceptance, straight from the input ports, which relies on the input delay of the SDC (625 ps at 320 MHz). Synthesis gives that path +1,850 ps of slack with ideal wires.
-- Flow table: a write of `AGE_CTRL` that sets the enable while aging is already on does not restart the period counter, and a raised `AGE_PERIOD` while a step waits, and the saturation of the step timer, are checked only by assertions.
+- Flow table: a write of `AGE_CTRL` that leaves the enable set, a raised `AGE_PERIOD` while a step waits and the saturation of the step timer are checked only by assertions.
 - Flow table: the coverage exclusions of `dv/coverage/exclusions.vlt` name line ranges, and must be redone whenever a flow unit changes. The report fails when an excluded range no longer holds the names that its reason gives.
 - Flow table: with `AGE_LIMIT` 1 a flow is evicted at the first step at its index whatever its hits, because a hit on a slot of age zero posts no refresh. The specification states it. At limits of 2 and more a flow hit within the last limit minus one sweeps is kept.
