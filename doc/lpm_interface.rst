@@ -248,7 +248,7 @@ Addresses are byte addresses. Every register is 32 bits wide, and bits not liste
 
 Writes to read-only registers have no effect and are answered OKAY. A read of ``COMMIT`` is answered OKAY with zero.
 
-Counters count results as they leave on the result bus, wrap at 2^32 and are cleared only by reset. A counter read includes every result that left before the read address was accepted. A result that leaves in the cycle of the read may or may not be included.
+Counters count results as they leave on the result bus, wrap at 2^32 and are cleared only by reset. A counter read includes every result that left before the read address was accepted. A result that leaves in the cycle of the read may or may not be included. Results that leave after that cycle are not included.
 
 Commits
 ~~~~~~~

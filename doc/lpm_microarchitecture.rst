@@ -97,7 +97,7 @@ A node read takes three cycles, and a context can be granted again in the cycle 
 
 The compare of cycle t + 1 runs from the memory's clock-to-output through a 128-bit magnitude compare to the stage registers. The key arrives through an eight-way multiplexer from the key store, in parallel with the memory access. In the synthesized netlist the arbiter's path from the head index to the address pins of the 27 node-memory macros is the longest, because one gate drives all 27 before placement buffers the net.
 
-A lookup of depth D accepted in cycle a is first granted in cycle a + 1, and its last step is in cycle a + 3D. Its result is offered from cycle a + 3D + 1 when it is at the head, so an idle engine returns a depth-7 lookup 22 cycles after acceptance.
+A lookup of depth D accepted in cycle a is first granted in cycle a + 1, and its last step is in cycle a + 3D. Its result is offered from cycle a + 3D + 1 when it is at the head. This holds for depth 0 too, where the result is offered from cycle a + 1. An idle engine therefore returns a depth-7 lookup 22 cycles after acceptance.
 
 Arbiter
 ~~~~~~~
