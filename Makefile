@@ -110,23 +110,58 @@ define vl_run
 	@cat $(2)/result
 endef
 
-# Print the closing count of result files $(1) and fail on an unknown failure
+# Print the closing count of result files $(1). Fail on a failure that the known issues do not
+# excuse, and on a listed test that passes. A listed test is excused only when its result is its
+# own missed target for the listed figure, its FIGURE line is no worse than the listed value, and
+# it misses no other figure.
 define summarize
-	@pass=0; fail=0; known=""; unknown=""; \
+	@pass=0; fail=0; known=""; unknown=""; stale=""; \
 	for r in $(1); do \
-	  name=$$(basename $$(dirname $$r)); \
+	  dir=$$(dirname $$r); name=$$(basename $$dir); \
 	  case $$r in */unit/*) name=tb_$$name;; esac; \
 	  line=$$(head -n 1 $$r 2>/dev/null || true); \
-	  if [ "$$line" = "PASS $$name" ]; then pass=$$((pass + 1)); continue; fi; \
+	  listed=$$(awk -v name=$$name '$$1 == name { print $$2, $$3; exit }' $(KNOWN_ISSUES)); \
+	  if [ "$$line" = "PASS $$name" ]; then \
+	    pass=$$((pass + 1)); \
+	    if [ -n "$$listed" ]; then \
+	      echo "Stale known issue: $$name passes, remove its line from $(KNOWN_ISSUES)"; \
+	      stale="$$stale $$name"; \
+	    fi; \
+	    continue; \
+	  fi; \
 	  fail=$$((fail + 1)); \
-	  [ -n "$$line" ] || echo "FAIL $$name: no result"; \
-	  if grep -q "^$$name[[:space:]]" $(KNOWN_ISSUES) 2>/dev/null; then known="$$known $$name"; \
-	  else unknown="$$unknown $$name"; fi; \
+	  [ -n "$$line" ] || line="FAIL $$name: no result"; \
+	  set -- $$listed; \
+	  if [ -z "$$listed" ]; then why="not listed, failed on: $$line"; \
+	  elif [ "$${line#"FAIL $$name: missed target: $$1 "}" = "$$line" ]; then \
+	    why="listed for $$1, failed on: $$line"; \
+	  else \
+	    why=$$(awk -v figure=$$1 -v listed=$$2 ' \
+	      BEGIN { if (listed !~ /^-?[0-9]+(\.[0-9]+)?$$/) { \
+	        print "which is not a number"; bad = 1; exit } } \
+	      $$1 == "FIGURE" && $$2 != figure && $$NF == "MISSED" { \
+	        print "also missed " $$2; bad = 1; exit } \
+	      $$1 == "FIGURE" && $$2 == figure { \
+	        found = 1; value = $$3; sub(/^[a-z_]+=/, "", value); bound = ""; \
+	        for (i = 4; i < NF; i++) if ($$i == "(target") bound = $$(i + 1); \
+	        for (i = 4; i <= NF; i++) if ($$i ~ /^target[<>]=/) bound = substr($$i, 7, 2); \
+	        if (value !~ /^-?[0-9]+(\.[0-9]+)?$$/ || (bound != "<=" && bound != ">=")) { \
+	          print "cannot read " $$0; bad = 1; exit } \
+	        if (bound == "<=" ? (value + 0 > listed + 0) : (value + 0 < listed + 0)) { \
+	          print "measured " value; bad = 1; exit } } \
+	      END { if (!bad && !found) print "no FIGURE line for it" }' $$dir/run.log 2>&1) \
+	      || why="$${why:-cannot read $$dir/run.log}"; \
+	    [ -z "$$why" ] || why="listed for $$1 at $$2, $$why"; \
+	  fi; \
+	  if [ -z "$$why" ]; then known="$$known $$name"; \
+	  else echo "Not excused $$name: $$why"; unknown="$$unknown $$name"; fi; \
 	done; \
 	for r in $(1); do grep -h "^FIGURE" $$(dirname $$r)/run.log 2>/dev/null || true; done; \
 	echo "$$pass passed, $$fail failed"; \
 	echo "Known failures:$${known:- none}"; \
-	if [ -n "$$unknown" ]; then echo "Unexpected failures:$$unknown"; exit 1; fi
+	[ -z "$$unknown" ] || echo "Unexpected failures:$$unknown"; \
+	[ -z "$$stale" ] || echo "Stale known issues:$$stale"; \
+	[ -z "$$unknown$$stale" ]
 endef
 
 ci:

@@ -497,7 +497,7 @@ Cover points
 
 Each point below is one concurrent cover written with ``KAC_COVER``. A point on the state of one unit sits in that unit. The points that span units sit in ``kac_flow_cover`` (``dv/coverage/kac_flow_cover.sv``), which is bound into ``kac_flow_top`` and reads only the top's ports and the struct signals between its units. The top-level testbench has no covers of its own.
 
-``make coverage`` runs ``tb_kac_flow_upd`` and the flow tests listed in ``FLOW_COV_TESTS`` in ``dv/tb/flow_cover_tests.mk``, each with its coverage written to its own file. The list holds the tests that hit a point or a line that the others miss. ``flow_lookahead``, ``flow_refresh_path`` and ``flow_f3_chain`` are added so that the path rules of the update engine are reached at the top level as well as in its own testbench. The other tests, among them the random, throughput, latency and capacity tests, add nothing to the figures and run in ``make test`` only. The flow coverage builds add ``kac_flow_cover`` through ``dv/coverage/kac_flow_cover.f`` and compile without optimization. ``make coverage`` merges them with the runs of the other blocks and prints, in its flow table section, the lines and branches of each flow unit and of each shared module that the flow builds compile, and the points of each unit. It fails when a unit is below 90% of its lines or branches, when a point listed below is not compiled or never hit, when a cover of the flow table is missing from these tables, when a row of these tables or a line of the coverage data cannot be read, when a point in the table titled "Not hit" has no reason, or when a run fails that is not in ``dv/known_issues.txt``. ``kac_flow_top`` holds only instances and continuous assignments, so it has no line or branch points. Code that no input can reach, and checking code whose failing branch runs only when its assertion fails, is excluded in ``dv/coverage/exclusions.vlt``, each line with its reason. These exclusions name line numbers, so each reason names a signal, function or constant of its lines, and the report fails when the lines no longer hold any of them. Check the exclusions again whenever a flow unit changes. A point that no test reaches is listed in the table titled "Not hit" with its reason.
+``make coverage`` runs ``tb_kac_flow_upd`` and the flow tests listed in ``FLOW_COV_TESTS`` in ``dv/tb/flow_cover_tests.mk``, each with its coverage written to its own file. The list holds the tests that hit a point or a line that the others miss. ``flow_lookahead``, ``flow_refresh_path`` and ``flow_f3_chain`` are added so that the path rules of the update engine are reached at the top level as well as in its own testbench. The other tests, among them the random, throughput, latency and capacity tests, add nothing to the figures and run in ``make test`` only. The flow coverage builds add ``kac_flow_cover`` through ``dv/coverage/kac_flow_cover.f`` and compile without optimization. ``make coverage`` merges them with the runs of the other blocks and prints, in its flow table section, the lines and branches of each flow unit and of each shared module that the flow builds compile, and the points of each unit. It fails when a unit is below 90% of its lines or branches, when a point listed below is not compiled or never hit, when a cover of the flow table is missing from these tables, when a row of these tables or a line of the coverage data cannot be read, when a point in the table titled "Not hit" has no reason, or when a run fails in a way that ``dv/known_issues.txt`` does not excuse. ``kac_flow_top`` holds only instances and continuous assignments, so it has no line or branch points. Code that no input can reach, and checking code whose failing branch runs only when its assertion fails, is excluded in ``dv/coverage/exclusions.vlt``, each line with its reason. These exclusions name line numbers, so each reason names a signal, function or constant of its lines, and the report fails when the lines no longer hold any of them. Check the exclusions again whenever a flow unit changes. A point that no test reaches is listed in the table titled "Not hit" with its reason.
 
 The flow builds count each instance apart, so each pass of a generate loop is a point of its own, named with its scope and index (``g_slice[3].cover_parity``). A name with a range in braces stands for one point per value. The column "Hit by" names up to three runs that hit the point, and for a range the runs that hit every value of it. Note that a test that fails stops at ``$fatal`` and writes no coverage.
 

@@ -669,7 +669,7 @@ Every test named after a case loads the case, sends all of its keys with random 
 
 The latency target covers every lookup on an idle engine with at most four positive lengths and eight node reads, so the latency tests send one key at a time. Each key is offered four cycles after the previous result has left, with no back-pressure, and its latency is counted in cycles from the key handshake to the result handshake. A key qualifies when the filter monitor counts at most four positive probes for it and its reads value in ``keys.txt`` is at most eight. The other keys are sent and checked but not counted. The figure is the worst latency over the qualifying keys, and the mean is printed beside it.
 
-A performance test prints one line per figure, such as ``FIGURE ipv4_throughput cycles_per_lookup=6.03 target<=8.6`` or ``FIGURE latency_acl4k latency_cycles=43 mean=25.80 target<=48 keys=10203``, with ``MISSED`` appended when the target is not met. The test then finishes its other checks and fails with the reason ``missed target``. A test whose target is known to be missed is listed in ``dv/known_issues.txt``, so ``make test`` counts it as a known failure. A performance test run without ``+figure`` or ``+target`` fails at once.
+A performance test prints one line per figure, such as ``FIGURE ipv4_throughput cycles_per_lookup=6.03 target<=8.6`` or ``FIGURE latency_acl4k latency_cycles=43 mean=25.80 target<=48 keys=10203``, with ``MISSED`` appended when the target is not met. The test then finishes its other checks and fails with the reason ``missed target``. A test whose target is known to be missed is listed in ``dv/known_issues.txt`` with the figure it misses and its measured value. ``make test`` counts it as a known failure only when it fails on that target alone, with a figure no worse than the listed one. A performance test run without ``+figure`` or ``+target`` fails at once.
 
 Readings of the specification
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~

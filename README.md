@@ -73,7 +73,7 @@ which runs `make lint`, `make test`, `make elab`, `make coverage`, `make formal`
 | `make test-flow` | The flow table's top-level tests and `tb_kac_flow_upd` alone |
 | `make run-<test>` | Runs one test, for example `make run-example13`, `make run-lpm_depths` or `make run-flow_basic` |
 
-`make test` ends with a line `N passed, M failed`. Tests listed in `dv/known_issues.txt` still run and count, but do not fail the target.
+`make test` ends with a line `N passed, M failed`. A test listed in `dv/known_issues.txt` still runs and counts. It does not fail the target when it fails on its own missed target, with a figure no worse than the listed one. Any other failure of a listed test fails the target, and so does a listed test that passes, whose line must then be removed. `make test-flow` and `make coverage` apply the same rule.
 
 ## Measured results
 
