@@ -51,7 +51,7 @@ Every struct carries a ``valid`` bit. Each is a strobe, a one-cycle pulse with n
      - Contents and timing
    * - ``kac_lpm_commit_t``
      - reg to walk
-     - Node address and the staged word. Valid for the one cycle in which the word is written, the cycle after the ``COMMIT`` write is accepted
+     - Node address, the staged word and the address select, which equals valid but has no reset. Valid for the one cycle in which the word is written, the cycle after the ``COMMIT`` write is accepted
    * - ``kac_lpm_start_t``
      - ctx to walk
      - Context, root pointer and depth of an admitted key of depth 1 to 7, in its acceptance cycle
@@ -116,7 +116,7 @@ The drain epoch is the admission epoch of the first walking context found from t
 Node memory
 -----------
 
-The node memory is one ``kac_ram_sp`` of ``NodeWords`` words of 1,044 bits. In the macro build the wrapper maps 2,048 words onto 27 columns of 2,048 x 39 macros, and a 512-word build onto two rows of five 256 x 256 macros. The memory's address and write data come from registers that are not reset: the commit address register and the staging words of ``kac_lpm_reg``, and the per-context pointers of ``kac_lpm_walk``. A reset during a commit can only cut the write of the addressed word, and never moves it to another word. The chip enable and write enable come from reset control state.
+The node memory is one ``kac_ram_sp`` of ``NodeWords`` words of 1,044 bits. In the macro build the wrapper maps 2,048 words onto 27 columns of 2,048 x 39 macros, and a 512-word build onto two rows of five 256 x 256 macros. In a commit the memory's address and write data come from the commit address and the staging words of ``kac_lpm_reg``, which are not reset. The address multiplexer is switched to the commit address by a copy of the commit strobe that has no reset either, and that copy loads zero at the first clock edge in reset because no write is accepted then. Only the chip enable and write enable come from reset control state, so a reset during a commit can cut the write of the addressed word but never moves it to another word. A read takes its address from the per-context pointers, which are not reset, through the arbiter's choice, which is. A reset can move a read's address, but the write enable is low then and the lookup is dropped.
 
 Host registers
 --------------

@@ -179,7 +179,7 @@ Each test is run with ``make BUILD=<dir> run-<test>`` and reads the case of the 
      - At ``mark stall`` the result bus is held until eight depth-7 lookups are outstanding and complete. The update between the marks then publishes, drains and reclaims with the bus still held, and at ``mark release`` the bus is released and every result checked. ``LOOKUPS``, ``HITS`` and both error counters are read before and after the stalled update and must count only the results that have left
    * - ``lpm_reset_commit``
      - ``reset_commit``
-     - For each commit after a ``mark reset_commit``, which rewrites a live word, seven resets from 1 ns before the clock edge at which the write could first be accepted to after its response, in steps of half a cycle, alternating the new and the old word. After each reset every staging register must read back the staged word, the commit is repeated from it, the roots are rewritten, and 100 more results are checked
+     - For each commit after a ``mark reset_commit``, which rewrites a live word, seven resets from 1 ns before the clock edge at which the write could first be accepted to after its response, in steps of half a cycle, alternating the new and the old word. After each reset every staging register must read back the staged word, the commit is repeated from it, the roots are rewritten, and 100 more results are checked. At each reset that falls in the commit's write cycle the node memory's address must not move while its write enable is high, and the test fails unless at least one such reset came while the read side presented another word
    * - ``lpm_update_long``
      - ``update_long``
      - A long random update sequence at 4,096 prefixes under traffic, with the word count and depths checked after every update

@@ -95,9 +95,11 @@ package kac_lpm_pkg;
   localparam int unsigned RootPtrLsb = 16;
   localparam int unsigned RootDepthLsb = 28;
 
-  // Node commit from the host registers to the node memory
+  // Node commit from the host registers to the node memory. The address select is a copy of
+  // valid that has no reset.
   typedef struct packed {
     logic          valid;
+    logic          addr_select;
     kac_lpm_ptr_t  addr;
     kac_lpm_node_t data;
   } kac_lpm_commit_t;

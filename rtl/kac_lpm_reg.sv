@@ -130,6 +130,7 @@ module kac_lpm_reg
   logic                                                   wr_commit;
   logic                                                   wr_root;
   logic                                                   commit_valid_q;
+  logic                                                   commit_select_q;
   kac_lpm_ptr_t                                           commit_addr_q;
 
   // Read channel
@@ -211,6 +212,13 @@ module kac_lpm_reg
     end
   end
 
+  // Copy the strobe into a flop without reset for the node memory's address select. A reset in
+  // the write cycle then drops only the enables and never moves the address. The copy is zero
+  // from the first clock edge in reset, because no write is accepted while reset is low.
+  always_ff @(posedge clk_i) begin
+    commit_select_q <= wr_commit;
+  end
+
   // Leave the commit address without reset, so that a reset in the commit cycle can only cut
   // the RAM write and never moves it to another word
   always_ff @(posedge clk_i) begin
@@ -221,6 +229,7 @@ module kac_lpm_reg
 
   assign commit_o = '{
           valid: commit_valid_q,
+          addr_select: commit_select_q,
           addr: commit_addr_q,
           data: kac_lpm_node_t'(staged_node)
       };
@@ -354,6 +363,9 @@ module kac_lpm_reg
   `KAC_ASSERT(commit_holds_writes, commit_o.valid |-> !s_axi_awready_o)
   `KAC_ASSERT(commit_addr_range, commit_o.valid |-> 32'(commit_o.addr) < NodeWords)
   `KAC_ASSERT_KNOWN(commit_valid_known, commit_o.valid)
+  `KAC_ASSERT_KNOWN(commit_select_known, commit_o.addr_select)
+  `KAC_ASSERT(commit_select_follows_valid, commit_o.addr_select == commit_o.valid)
+  `KAC_ASSERT(commit_select_clear_in_reset, !rst_ni |=> !commit_o.addr_select, clk_i, 1'b1)
   `KAC_ASSERT_KNOWN(commit_addr_known, commit_o.valid ? commit_o.addr : '0)
 
   // Roots

@@ -66,11 +66,14 @@ module kac_lpm_walk
   assign grant = pick_valid && !commit_i.valid;
   assign grant_vec = grant ? (LpmCtx'(1) << pick_ctx) : '0;
 
-  // Drive the memory. Address and write data come only from registers without reset, so
-  // that a reset can cut a commit but never move it to another word.
+  // Drive the memory. In a commit the address select, the address and the write data come
+  // from flops without reset, so a reset in the write cycle drops only the enables and never
+  // moves the write to another word. A read's address can move at reset, with the write enable
+  // already low.
   assign ram_ce = commit_i.valid || grant;
   assign ram_we = commit_i.valid;
-  assign ram_addr = commit_i.valid ? node_index_t'(commit_i.addr) : node_index_t'(ptr_q[pick_ctx]);
+  assign ram_addr = commit_i.addr_select ? node_index_t'(commit_i.addr)
+                                         : node_index_t'(ptr_q[pick_ctx]);
 
   kac_ram_sp #(
       .Depth(NodeWords),

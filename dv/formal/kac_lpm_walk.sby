@@ -156,7 +156,8 @@ module kac_lpm_walk_formal
   always @(posedge clk_i) init_q <= 1'b0;
   always @* assume (rst_ni == !init_q);
 
-  // Pointers in range, and commits at most once in three cycles
+  // Pointers in range, commits at most once in three cycles, and the address select equal to
+  // the commit strobe, as kac_lpm_reg drives them
   logic [1:0] gap_q;
   logic       commit_q;
 
@@ -165,6 +166,7 @@ module kac_lpm_walk_formal
       assume (32'(admit_ptr_i) < NodeWords);
       assume (32'(commit_i.addr) < NodeWords);
       assume (!commit_i.valid || (gap_q == CommitGap));
+      assume (commit_i.addr_select == commit_i.valid);
       assume (32'(step_next_i) < NodeWords);
     end
   end

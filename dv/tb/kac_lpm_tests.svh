@@ -639,6 +639,50 @@
     if (u_cover.resets_in_flight == 0) fail("no reset met lookups in flight");
   endtask
 
+  // Resets that met a node write, and those of them after which the waiting read's address
+  // differed from the commit's
+  int write_cuts = 0;
+  int write_cuts_other_word = 0;
+
+  // Assert reset and check that the node memory's address holds while its write enable is high.
+  // Only a cut whose waiting read, seen after the first clock edge in reset, presents another
+  // word could show a moved address, so those are counted apart.
+  task automatic reset_checking_write(int addr);
+`ifdef KAC_GATE
+    rst_n = 1'b0;
+    fail("the node memory port check needs the RTL hierarchy");
+`else
+    logic write_before;
+    logic [LpmPtrW-1:0] addr_before, addr_after, addr_read;
+
+    // Sample the port, drop reset, and sample again once it has spread
+    write_before = u_dut.u_walk.u_node_ram.ce_i && u_dut.u_walk.u_node_ram.we_i;
+    addr_before = LpmPtrW'(u_dut.u_walk.u_node_ram.addr_i);
+    rst_n = 1'b0;
+    #0.1;
+    addr_after = LpmPtrW'(u_dut.u_walk.u_node_ram.addr_i);
+    if (write_before !== 1'b1) return;
+    if (addr_before !== LpmPtrW'(addr))
+      fail($sformatf("node memory writes word %03h during the commit of word %03h", addr_before,
+                     addr));
+    if (addr_after !== addr_before)
+      fail($sformatf(
+           "node memory address moved from %03h to %03h when reset fell in its write cycle",
+           addr_before,
+           addr_after
+           ));
+
+    // Find the word that the waiting read presents
+    @(posedge clk);
+    #0.1;
+    addr_read = LpmPtrW'(u_dut.u_walk.u_node_ram.addr_i);
+    write_cuts++;
+    if (addr_read !== addr_before) write_cuts_other_word++;
+    $display("[%0d] reset fell in the write of word %03h, address held, waiting read at %03h",
+             cycle, addr_before, addr_read);
+`endif
+  endtask
+
   // Reset at one of several points around a commit that rewrites a live word, then the commit
   // is repeated and the roots rewritten
   task automatic reset_during_commit(int addr, int trial);
@@ -655,7 +699,7 @@
         $display("[%0d] reset %0d ns after the COMMIT write was offered, bvalid %0d", cycle,
                  delay_ns - 9, bvalid);
         traffic_hold = 1'b1;
-        rst_n = 1'b0;
+        reset_checking_write(addr);
       end
     join
     repeat (3) @(negedge clk);
@@ -737,6 +781,10 @@
         host_done = 1'b1;
       end
     join
+    $display("[%0d] %0d resets fell in a node write, %0d with the waiting read at another word",
+             cycle, write_cuts, write_cuts_other_word);
+    if (write_cuts_other_word == 0)
+      fail("no reset fell in a node write while the waiting read presented another word");
   endtask
 
   //--------------------------------------------------------------------------
