@@ -153,10 +153,10 @@ The plan of the LPM engine was reviewed once before its RTL was written, by a re
      - The drain epoch is the admission epoch of the oldest context that has not finished its walk, or the commit epoch when every walk has finished. A finished lookup waiting on the result bus does not hold it back
      - ``lpm_drain_stalled``
    * - L2
-     - Reset is asserted just before the clock edge at which a node commit writes a live word in place. A reset write enable can violate the macro's setup and leave the word mixed, and a reset address register can redirect the staged word to word 0 with good parity, which gives wrong next hops with no flag
+     - Reset is asserted just before the clock edge at which a node commit writes a live word in place. A reset write enable can violate the macro's setup and leave the word mixed, and a reset address register, or a reset strobe that selects the address, can redirect the staged word to another live word with good parity, which gives wrong next hops with no flag
      - Medium
-     - A commit whose write response had not been given when reset came may leave its addressed word undefined and is repeated by software. The commit address, the staging words and the per-context pointers that drive the node memory's address and data are not reset, so a reset never redirects a write. The same rule holds for the classifier's commits, which use the same RAM wrapper
-     - ``lpm_reset_commit``
+     - A commit whose write response had not been given when reset came may leave its addressed word undefined and is repeated by software. In the LPM engine the commit address, the staging words and the copy of the commit strobe that selects the node memory's address have no reset, so a reset drops only the chip and write enables and never redirects a write. The classifier resets its commit target and index in ``kac_reg``. Nothing is lost there, because its interface specification makes every RAM undefined after reset and software writes every word it uses again. The flow table writes every bucket word empty after each reset, so nothing in its memory survives a reset
+     - ``lpm_reset_commit``, which fails if the node memory's address moves when reset falls in a write, with ``reset_mid_traffic`` for the classifier and ``flow_empty`` for the flow table
    * - L3
      - Two planned format checks could never fire. A 3-bit count cannot exceed seven, and an 11-bit pointer cannot pass 2,048 words. Their tests could not be written and mutants on them would survive
      - Low
