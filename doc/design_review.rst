@@ -40,8 +40,8 @@ The classifier's plan was reviewed twice before its RTL was written, each time b
    * - DR6
      - IPv6 with 128 lengths enabled and the only positive at a short length needs 32 cycles of hashing before that probe, about 69 cycles in all
      - Medium
-     - None within the four CRC units that the requirements fix. The figure is measured and listed
-     - ``latency_ipv6_128``
+     - None within the four CRC units and the four filter banks per half that the requirements fix. The figures are measured and listed: 101 cycles at 128 lengths on a searched source address, and more than 48 from 50 lengths on
+     - ``latency_ipv6_128``, ``latency_ipv6_len49``, ``latency_ipv6_len50``, ``latency_ipv6_len128``
    * - DR7
      - Results were returned from the contexts, so a finished lookup held its context until every older one had returned, and 16 contexts crossed 8.6 cycles per lookup at about nine reads per lookup
      - High

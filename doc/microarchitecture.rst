@@ -125,7 +125,7 @@ Front end
 
 ``kac_hash`` takes one context at a time from the admission FIFO, reads its source address and samples its table's length vector once. Each cycle it selects the four highest enabled lengths, W down to 1, that it has not yet sent, masks the source address to each length and computes four CRC-32 values in parallel. Each probe has one CRC network for both key types. For an IPv4 key the network takes the low 32 bits of the source field, and the mask clears the 96 bits above them whatever the key holds there. The mask is decoded as for an IPv6 length 96 greater, but the length byte of the message is the true length, 1 to 32. The table byte and the shorter message change the CRC by a constant per table and key type, which is added from a 16-entry table computed at elaboration. Only the 24 CRC bits that form k1 and k2 are built. A new context starts in the cycle after the previous context's last group, so groups of one context are contiguous.
 
-``kac_bloom`` holds up to four probe groups, one group per window row, so groups enter and tokens leave without shifting lanes. Each filter bank serves one read per cycle, and each half arbitrates independently: for each bank, the oldest probe (oldest row, then lowest lane) that still needs that bank wins, and a group being accepted may take a bank that the window leaves idle in that cycle. A probe is resolved when both of its bits have been read. The head row retires its probes in lane order, each one in the cycle its last read returns or, if a lower lane is still waiting, together with that lane. Retirement pauses while ``token_ready`` is low. A row whose reads all returned before it reached the head retires in its first cycle at the head, and so does the empty last group of a context with no enabled length, which needs no read. A filter commit takes its bank in that cycle, and that bank's grant waits. The oldest probe always wins its banks, but probes of one row that need the same bank are read one per cycle. On an idle window the last of four probes whose k1 fall in one bank retires four cycles after its group is accepted, against one cycle for a single probe, and the last probe of a second such row retires four cycles after that of the first. The window sustains about 3.1 probes per cycle at full groups, measured by the filter unit testbench.
+``kac_bloom`` holds up to four probe groups, one group per window row, so groups enter and tokens leave without shifting lanes. A probe's bank in its half is bits 11:10 of its index, and its word in that bank bits 9:5. Each filter bank serves one read per cycle, and each half arbitrates independently: for each bank, the oldest probe (oldest row, then lowest lane) that still needs that bank wins, and a group being accepted may take a bank that the window leaves idle in that cycle. A probe is resolved when both of its bits have been read. The head row retires its probes in lane order, each one in the cycle its last read returns or, if a lower lane is still waiting, together with that lane. Retirement pauses while ``token_ready`` is low. A row whose reads all returned before it reached the head retires in its first cycle at the head, and so does the empty last group of a context with no enabled length, which needs no read. A filter commit takes its bank in that cycle, and that bank's grant waits. The oldest probe always wins its banks, but probes of one row that need the same bank are read one per cycle. On an idle window the last of four probes whose k1 fall in one bank retires four cycles after its group is accepted, against one cycle for a single probe, and the last probe of a second such row retires four cycles after that of the first. The window sustains about 3.1 probes per cycle at full groups, measured by the filter unit testbench.
 
 ``kac_root`` pops one token per cycle. A positive token looks up its k1 in the visited set, where the set is cleared after each context's last token. A repeated k1 is dropped. Otherwise the k1 is recorded while the set has room, and the root entry is read. In the next cycle the entry is checked: a parity error sends an abort, and an invalid entry, a key-type mismatch or a threshold not below ``best`` drops the trie. The rest go to the walk as ``trie``. The last token of a context sends ``last``, after all of its positives. A root commit takes the RAM in its cycle, and the read waits one cycle.
 

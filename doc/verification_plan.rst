@@ -235,6 +235,14 @@ The findings are DR1 to DR14 of the document "Design review".
      - Idle latency with 128 lengths enabled and the only positive at length 3. At most 48 cycles
      - 128 rules, 16 keys
      - DR6
+   * - ``latency_ipv6_len49``, ``latency_ipv6_len50``
+     - Idle latency with IPv6 lengths 1 to 49 and 1 to 50 enabled and one rule at length 1 in table 2. At most 48 cycles. The last 16 keys are source addresses that a search over the filter banks picks as the slowest
+     - 1 rule, 2,016 keys
+     - DR6
+   * - ``latency_ipv6_len128``
+     - Idle latency with all 128 IPv6 lengths enabled and one rule at length 3 in table 2, with 16 searched keys as above. At most 48 cycles
+     - 1 rule, 2,016 keys
+     - DR6
 
 The following findings need tests that use the cases above in another way, and the testbench adds them: a ``BOUND`` write under traffic on ``bound_cases`` (DR10), a reset in mid-traffic followed by a full reload, with a key and a host access in the first cycle after reset (DR13), and result back-pressure that fills all 32 result slots. The latency target is also measured on the generated keys of ``acl4k`` and ``ipv6_2k`` (tests ``latency_acl4k`` and ``latency_ipv6_2k``). DR9 is covered by the cell count of ``make synth``, not by a test.
 
@@ -660,7 +668,7 @@ Every test named after a case loads the case, sends all of its keys with random 
    * - ``acl4k``, ``acl4k_len16``, ``acl4k_len24``, ``acl4k_len25``, ``acl4k_len26``, ``acl4k_len27``, ``acl4k_len28``, ``acl4k_len32``, ``ipv6_2k``
      - same name
      - Throughput with no key stalls and no back-pressure: cycles from the first key accepted to the last result, divided by the lookups
-   * - ``latency_ipv4_32``, ``latency_ipv6_128``
+   * - ``latency_ipv4_32``, ``latency_ipv6_128``, ``latency_ipv6_len49``, ``latency_ipv6_len50``, ``latency_ipv6_len128``
      - same name
      - Idle latency on the directed latency sets, as defined below
    * - ``latency_acl4k``, ``latency_ipv6_2k``

@@ -17,6 +17,7 @@ import os
 import random
 import sys
 import time
+import zlib
 
 sys.path.insert(0, os.path.dirname(os.path.abspath(__file__)))
 import kac_tables as kt  # noqa: E402
@@ -1042,6 +1043,215 @@ def case_latency_ipv6_128(out):
     latency_case(out, "latency_ipv6_128", kt.IPV6, 3)
 
 
+# CRC bits that pick the filter bank of k1 and of k2
+BANK_CRC_BITS = (10, 11, 30, 31)
+WINDOW_ROWS = 4
+
+
+class FilterTiming:
+    """Idle-engine timing of one IPv6 key's probes in the filter window.
+
+    The hash unit offers one group of four probes a cycle while a window row
+    is free. Each half grants every bank to its oldest waiting probe, and the
+    group being accepted takes the banks left idle. A bank holds 32 words of
+    its half, so the bank of an index is k[11:10]. The head row retires its
+    probes in lane order in the cycle their reads return. Result latency
+    follows the retirement of the positive probe by a fixed number of cycles.
+    """
+
+    def __init__(self, table, top):
+        self.lengths = list(range(top, 0, -1))
+        empty = zlib.crc32(bytes(18))
+        self.base = {}
+        self.masks = {}
+        self.change = {}
+
+        # Hash every length with a zero address
+        for length in self.lengths:
+            crc = zlib.crc32(bytes([table]) + bytes(16) + bytes([length]))
+            self.base[length] = self.bank_pair(crc)
+
+        # Find the bank bits that each address bit flips
+        rows = [0] * len(BANK_CRC_BITS)
+        for bit in range(128):
+            crc = zlib.crc32(bytes(1) + (1 << bit).to_bytes(16, "big") + bytes(1)) ^ empty
+            self.change[bit] = self.bank_pair(crc)
+            for position, crc_bit in enumerate(BANK_CRC_BITS):
+                rows[position] |= (crc >> crc_bit & 1) << bit
+        for length in self.lengths:
+            self.masks[length] = [row & kt.prefix_mask(length, 128) for row in rows]
+
+    @staticmethod
+    def bank_pair(crc):
+        bits = [crc >> crc_bit & 1 for crc_bit in BANK_CRC_BITS]
+        return bits[0] | bits[1] << 1, bits[2] | bits[3] << 1
+
+    def banks(self, src, length):
+        low, high = self.base[length]
+        parity = [(src & mask).bit_count() & 1 for mask in self.masks[length]]
+        return low ^ (parity[0] | parity[1] << 1), high ^ (parity[2] | parity[3] << 1)
+
+    def probe_banks(self, src):
+        return [self.banks(src, length) for length in self.lengths]
+
+    @staticmethod
+    def retire(probes, target, first=4):
+        """Cycle at which probe target retires, the first group offered in cycle 0.
+
+        probes lists (k1 bank, k2 bank) in issue order. The first group holds
+        first probes and every later one four.
+        """
+        starts = [0] + list(range(first, len(probes), 4))
+        ends = starts[1:] + [len(probes)]
+        low_done = [0] * len(probes)
+        high_done = [0] * len(probes)
+        cycle = 0
+        entered = 0
+        head = 0
+        lane = 0
+        while True:
+
+            # Grant each bank to the oldest probe that waits for it
+            low_busy = 0
+            high_busy = 0
+            for row in range(head, entered):
+                for index in range(starts[row], ends[row]):
+                    low, high = probes[index]
+                    if not low_done[index] and not low_busy >> low & 1:
+                        low_busy |= 1 << low
+                        low_done[index] = cycle + 1
+                    if not high_done[index] and not high_busy >> high & 1:
+                        high_busy |= 1 << high
+                        high_done[index] = cycle + 1
+
+            # Retire the head row in lane order
+            if head < entered:
+                while starts[head] + lane < ends[head]:
+                    index = starts[head] + lane
+                    if not (0 < low_done[index] <= cycle and 0 < high_done[index] <= cycle):
+                        break
+                    if index == target:
+                        return cycle
+                    lane += 1
+                if starts[head] + lane == ends[head]:
+                    head += 1
+                    lane = 0
+
+            # Accept the next group into a free row
+            if entered < len(starts) and entered <= cycle and entered - head < WINDOW_ROWS:
+                for index in range(starts[entered], ends[entered]):
+                    low, high = probes[index]
+                    if not low_busy >> low & 1:
+                        low_busy |= 1 << low
+                        low_done[index] = cycle + 1
+                    if not high_busy >> high & 1:
+                        high_busy |= 1 << high
+                        high_done[index] = cycle + 1
+                entered += 1
+            cycle += 1
+
+    def estimate(self, src, rule_length):
+        return self.retire(self.probe_banks(src), self.lengths.index(rule_length))
+
+    def slow_sources(self, rng, prefix, rule_length, width, count):
+        """Search source addresses whose positive probe retires late.
+
+        Bit 127 - L of the address first enters the hash at length L + 1, so
+        the lengths are decided from the rule's length upwards, two choices
+        each. The search keeps the width best address prefixes, ranked by the
+        retirement of the positive probe over the lengths decided so far.
+        """
+        top = len(self.lengths)
+        beam = [(prefix, [self.banks(prefix, rule_length - step)
+                          for step in range(rule_length)])]
+        for length in range(rule_length + 1, top + 1):
+            bit = 128 - length
+            flip_low, flip_high = self.change[bit]
+            first = min(4 - (top - length) % 4, length)
+
+            # Rank both values of the new address bit
+            ranked = []
+            for src, tail in beam:
+                low, high = self.banks(src, length)
+                for choice, pair in ((src, (low, high)),
+                                     (src | 1 << bit, (low ^ flip_low, high ^ flip_high))):
+                    probes = [pair] + tail
+                    ranked.append((self.retire(probes, length - rule_length, first),
+                                   rng.random(), choice, probes))
+            ranked.sort(key=lambda item: (-item[0], item[1]))
+            beam = [(src, probes) for _, _, src, probes in ranked[:width]]
+        below = (1 << (128 - top)) - 1
+        return [src | rng.getrandbits(128) & below for src, _ in beam[:count]]
+
+
+def one_rule_latency_case(out, name, top, rule_length, random_count, slow_count, width):
+    """One IPv6 rule in table 2 with lengths 1 to top enabled.
+
+    Every key has the rule's prefix, and its only positive probe is the
+    rule's length. The random keys come first, then the slowest keys that the
+    filter timing search finds.
+    """
+    rng = random.Random(name)
+    table = 2
+    tables = {table: cfg(table, kt.IPV6, bound=100)}
+    prefix = rng.getrandbits(128) & kt.prefix_mask(rule_length, 128)
+    rules = [rule(5, table, kt.IPV6, prefix, rule_length, 0, 0, action=0x1234)]
+    vector = (1 << top + 1) - 2
+
+    def extra(builder, program):
+        program.comment(f"enable lengths 1 to {top}")
+        builder.image.settings[table].lengths = vector
+        for index in range(5):
+            program.table_reg(table, kt.TBL_LENGTH0 + 4 * index,
+                              vector >> 32 * index & 0xFFFFFFFF)
+
+    _, _, searcher = preview(tables, rules, extra)
+
+    def one_positive(src):
+        key = rs.make_key(src, rng.getrandbits(128), 1000, 80, 6)
+        trace = positive_lengths(searcher, table, key)
+        return key if [length for length, _ in trace["positive"]] == [rule_length] else None
+
+    # Draw random keys, then search slow ones
+    sources = []
+    keys = []
+    while len(keys) < random_count:
+        src = prefix | rng.getrandbits(128 - rule_length)
+        key = one_positive(src)
+        if key is not None:
+            sources.append(src)
+            keys.append((table, key))
+    timing = FilterTiming(table, top)
+    slow = []
+    if slow_count:
+        slow = timing.slow_sources(rng, prefix, rule_length, width, slow_count)
+    for src in slow:
+        key = one_positive(src)
+        if key is None:
+            raise ks.CaseError(f"{name}: searched source {src:032x} has another positive")
+        keys.append((table, key))
+
+    # Record the estimated retirement of the positive probe
+    stats = [f"lengths 1 to {top} enabled, one rule at length {rule_length}"]
+    for label, group in (("random", sources), ("searched", slow)):
+        if group:
+            latest = max(timing.estimate(src, rule_length) for src in group)
+            stats.append(f"{len(group)} {label} keys, positive retires by filter cycle {latest}")
+    emit(out, name, tables, [rules], keys, extra=extra, stats=stats)
+
+
+def case_latency_ipv6_len49(out):
+    one_rule_latency_case(out, "latency_ipv6_len49", 49, 1, 2000, 16, 1000)
+
+
+def case_latency_ipv6_len50(out):
+    one_rule_latency_case(out, "latency_ipv6_len50", 50, 1, 2000, 16, 1000)
+
+
+def case_latency_ipv6_len128(out):
+    one_rule_latency_case(out, "latency_ipv6_len128", 128, 3, 2000, 16, 100)
+
+
 CASES = {
     "example13": case_example13,
     "ipv4_random_1k": case_ipv4_random_1k,
@@ -1075,6 +1285,9 @@ CASES = {
     "ipv6_2k": case_ipv6_2k,
     "latency_ipv4_32": case_latency_ipv4_32,
     "latency_ipv6_128": case_latency_ipv6_128,
+    "latency_ipv6_len49": case_latency_ipv6_len49,
+    "latency_ipv6_len50": case_latency_ipv6_len50,
+    "latency_ipv6_len128": case_latency_ipv6_len128,
 }
 
 

@@ -6,6 +6,7 @@ TOP_TESTS := example13 ipv4_random_1k ipv6_random tables8_mix k1_collision false
   ipv4_upper_bits update_node_publish_v4 update_node_publish_v6 \
   acl4k acl4k_len16 acl4k_len24 acl4k_len25 acl4k_len26 acl4k_len27 acl4k_len28 acl4k_len32 ipv6_2k \
   latency_ipv4_32 latency_ipv6_128 latency_acl4k latency_ipv6_2k \
+  latency_ipv6_len49 latency_ipv6_len50 latency_ipv6_len128 \
   regs axi_split_write reset_mid_traffic backpressure_full bound_change
 
 # Cases named after their test
@@ -37,6 +38,9 @@ ARGS_latency_ipv4_32 := +axi_fast +perf=latency +figure=latency_ipv4_32 +target=
 ARGS_latency_ipv6_128 := +axi_fast +perf=latency +figure=latency_ipv6_128 +target=48
 ARGS_latency_acl4k := +axi_fast +perf=latency +figure=latency_acl4k +target=48
 ARGS_latency_ipv6_2k := +axi_fast +perf=latency +figure=latency_ipv6_2k +target=48
+ARGS_latency_ipv6_len49 := +axi_fast +perf=latency +figure=latency_ipv6_len49 +target=48
+ARGS_latency_ipv6_len50 := +axi_fast +perf=latency +figure=latency_ipv6_len50 +target=48
+ARGS_latency_ipv6_len128 := +axi_fast +perf=latency +figure=latency_ipv6_len128 +target=48
 ARGS_full_update := +axi_fast
 ARGS_update_node_publish_v4 := +key_stall=0 +publish_in_flight=16
 ARGS_update_node_publish_v6 := +key_stall=0 +publish_in_flight=16

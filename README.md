@@ -88,6 +88,9 @@ Each figure below was measured by the make target named beside it, on the full-s
 | Idle latency over every qualifying key of the generated sets (at most four positive lengths and eight node reads), each key alone | at most 48 cycles | worst 43, mean 25.8 (10,203 IPv4 keys); worst 41, mean 27.5 (17,059 IPv6 keys) | `make test` (`latency_acl4k`, `latency_ipv6_2k`) |
 | Idle latency, IPv4 with all 32 lengths enabled and the only positive in the last probe group | at most 48 cycles | 29 | `make test` (`latency_ipv4_32`) |
 | Idle latency, IPv6 with 128 lengths enabled and the only positive at length 3 | at most 48 cycles | **59** | `make test` (`latency_ipv6_128`) |
+| Idle latency, IPv6, one rule at length 1 with lengths 1 to 49 enabled, 2,000 random and 16 searched source addresses | at most 48 cycles | 48 | `make test` (`latency_ipv6_len49`) |
+| Idle latency, the same with lengths 1 to 50 enabled | at most 48 cycles | **49** | `make test` (`latency_ipv6_len50`) |
+| Idle latency, IPv6, one rule at length 3 with all 128 lengths enabled, 2,000 random and 16 searched source addresses | at most 48 cycles | **101** (50 to 70 on the random addresses) | `make test` (`latency_ipv6_len128`) |
 | Standard cells outside macros, full size | fewer than 50,000 | 47,854 | `make synth` |
 | Setup slack at the slow corner (WC), 320 MHz, synthesized netlist with ideal clocks | not negative | +303 ps worst | `make synth` |
 | Layout of each unit at 320 MHz, node memory reduced to 512 words: routing, DRC, setup and hold at WC and BC | every net routed, no DRC violation, no negative slack | 8 of 8 units clean, all by `make pnr`: kac_walk, kac_hash, kac_match and kac_rob on the 1.1 RTL, and kac_reg, kac_bloom, kac_keyq and kac_root on the 1.2 RTL | `make pnr` |
@@ -229,7 +232,7 @@ Cells per unit from `make synth-flow`: kac_flow_upd 23,415, kac_flow_match 9,212
 Each line is a missed target, a check not yet run, or a weakness that is known. The failing tests are listed in `dv/known_issues.txt`.
 
 - IPv4 throughput misses 8.6 cycles per lookup from 25 enabled source lengths on: 8.62 at 25, 8.63 at 26, 8.98 at 27, 9.19 at 28 and 10.64 at 32 (`make test`, `acl4k_len25` to `acl4k_len28`, `acl4k_len32`). The largest count that meets it is 24 lengths, at 7.86 (`acl4k_len24`). The filter window retires about 3.0 probes per cycle on these sets and every lookup probes every enabled length. The window was restructured twice for this figure.
-- IPv6 latency with 128 lengths enabled and the only positive at a short length is 59 cycles against 48 (`make test`, `latency_ipv6_128`). Four CRC units need one cycle for every four lengths ahead of that probe, as the design review found. On the generated IPv6 set the worst qualifying key takes 41 cycles.
+- The idle-latency target of 48 cycles is not met on IPv6 tables with many enabled source lengths. The hash unit sends four lengths a cycle from its four CRC units, and each of the four filter banks of a half reads for one probe a cycle, so probes whose banks collide are replayed, as the requirements specify. The RTL was not changed for this figure. A key whose only positive is at the shortest of N enabled lengths takes from ceil(N/4) + 12 cycles, with no bank conflict, up to N + 12 cycles, when every probe waits for its bank, and which it takes depends on its source address. By that bound no key can take more than 48 cycles below 37 enabled lengths. Source addresses found by a search over the filter banks take more than 48 cycles from 50 lengths on (49 cycles, `latency_ipv6_len50`), and none found at 49 lengths does (48 cycles, `latency_ipv6_len49`), so the smallest count at which a key can exceed 48 cycles lies between 37 and 50. Random source addresses exceed 48 cycles rarely below 64 lengths: none of 20,000 at 56, 58 and 60 lengths, and 2 of 20,000 at 62. With all 128 lengths enabled and the positive at length 3, a searched address takes 101 cycles (`latency_ipv6_len128`), 20,000 random addresses took 49 to 73 cycles in a run outside `make test`, and the 16 keys of `latency_ipv6_128` take up to 59. With no bank conflict that lookup would take 44 cycles. On the generated IPv6 set the worst qualifying key takes 41 cycles (`latency_ipv6_2k`).
 - The SRAM bits per rule meet the target by array size, but the ASAP7 fakeram macros come in fixed shapes, so the macros that `make synth` places hold 283.9 bits per rule.
 - kac_walk meets setup at the slow corner by 9.4 ps after layout, the smallest margin of the eight units.
 - `make pnr` has not been run from start to end as one target since release 1.0. Its first run, two units at a time on four cores, had finished none after two hours and was stopped. Every classifier unit has since been laid out clean by runs limited to some units (see Layout), and the LPM engine and the flow table have no finished layout (see below). A run of the whole list would take well over the four hours that its units took in those runs.
