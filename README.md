@@ -1,6 +1,6 @@
 # Kerry-ACL
 
-Kerry-ACL holds three blocks for one 25 Gb/s port, written in SystemVerilog: the packet classifier `kac_top`, first released as 1.0, its companion, the IPv6 longest-prefix-match engine `kac_lpm_top` (see [LPM engine](#lpm-engine)), released with it as 1.1, and the exact-match flow table `kac_flow_top` (see [Flow table](#flow-table)), added in release 1.2. This is release 1.2. The classifier is unchanged from 1.0 apart from its `VERSION` register and the AXI4-Lite slave that it shares with the other two blocks, and the LPM engine is unchanged from 1.1 apart from its `VERSION` register.
+Kerry-ACL holds three blocks for one 25 Gb/s port, written in SystemVerilog: the packet classifier `kac_top`, first released as 1.0, its companion, the IPv6 longest-prefix-match engine `kac_lpm_top` (see [LPM engine](#lpm-engine)), released with it as 1.1, and the exact-match flow table `kac_flow_top` (see [Flow table](#flow-table)), added in release 1.2. This is release 1.2. The classifier is unchanged from 1.0 apart from its `VERSION` register and the AXI4-Lite slave that it shares with the other two blocks, and the LPM engine is unchanged from 1.1 apart from its `VERSION` register and the select of its node memory's address, which a reset no longer moves during a commit's write.
 
 The classifier is an algorithmic five-tuple packet classifier. It holds up to 4,096 IPv4 rules or 2,048 IPv6 rules, in any mix across eight run-time tables, and returns for each key the highest-priority matching rule with its 16-bit action. It uses no TCAM. An all-length Bloom filter holds every distinct source prefix, and each positive filter probe leads through a root table to a rule-priority trie built on destination prefixes, whose every node holds a complete rule.
 
@@ -96,7 +96,7 @@ Each figure below was measured by the make target named beside it, on the full-s
 | Layout of each unit at 320 MHz, node memory reduced to 512 words: routing, DRC, setup and hold at WC and BC | every net routed, no DRC violation, no negative slack | 8 of 8 units clean, all by `make pnr`: kac_walk, kac_hash, kac_match and kac_rob on the 1.1 RTL, and kac_reg, kac_bloom, kac_keyq and kac_root on the 1.2 RTL | `make pnr` |
 | Gate-level run of `example13` on the synthesized netlist, and control outputs known after reset from unknown state | pass | both pass on the full-size netlist | `make gate-test`, `make gate-reset` |
 | SRAM bits per IPv4 rule at 4,096 rules (filter, root table and nodes, words times width) | at most 260 | 259.25 | array sizes of `rtl/kac_pkg.sv` |
-| Tests of the three blocks | all pass, and every figure meets its target | 126 passed, 6 failed, the 6 being the classifier's missed targets, all listed as known issues (6 unit testbenches, 44 classifier, 37 LPM engine and 45 flow table top-level tests) | `make test` |
+| Tests of the three blocks | all pass, and every figure meets its target | 127 passed, 8 failed, the 8 being the classifier's missed targets, all listed as known issues (6 unit testbenches, 47 classifier, 37 LPM engine and 45 flow table top-level tests) | `make test` |
 | Line and branch coverage per unit | at least 90% | 96.8% to 100% lines, 99.2% to 100% branches | `make coverage` |
 | Cover points of the test plan | every point hit | 50 of 50 in five groups | `make coverage` |
 | Proofs | proved | kac_rob and kac_walk proved by k-induction at reduced sizes (kac_rob 8 result slots, kac_walk 4 pool entries, 4 node words per bank and 3 contexts), and all 15 cover statements reached | `make formal` |
@@ -165,17 +165,17 @@ Each figure was measured by the make target named beside it on the full-size eng
 | SRAM bits per prefix at 4,096 prefixes (2,048 words of 1,044 bits) | at most 544 | 522 by array size, 526.5 in the 27 fakeram7_2048x39 macros | array size of `rtl/kac_lpm_pkg.sv`, macros of `make synth` |
 | Node words used by 4,096 prefixes | at most 2,048 | 1,164 in one table (depth 5), 1,188 over eight tables (depth 4 each) | `make lpm-cases` (run by `make test`; cases `full_one`, `full_eight`) |
 | Words and depth through 1,500 random updates with 151 repacks at 4,080 to 4,096 prefixes under traffic | at most 2,048 words, depth at most 7 | 1,888 to 1,891 words after every update, 1,900 at the peak, depth 5 | `make lpm-cases` (case `update_long`) and `make test` (`lpm_update_long`) |
-| Standard cells outside macros, full size | fewer than 20,000 | 16,303 | `make synth` |
-| Setup slack at the slow corner (WC), 320 MHz, synthesized netlist with ideal clocks | not negative | +1,170 ps worst | `make synth` |
+| Standard cells outside macros, full size | fewer than 20,000 | 16,354 | `make synth` |
+| Setup slack at the slow corner (WC), 320 MHz, synthesized netlist with ideal clocks | not negative | +1,091 ps worst | `make synth` |
 | Tests | all pass, and every figure meets its target | 37 of 37 top-level tests and `tb_kac_lpm_node` pass | `make test` |
 | Line and branch coverage per unit | at least 90% | 100% lines in every unit, 96.2% to 100% branches | `make coverage` |
 | Cover points of the LPM verification plan | every point hit | 59 of 59 in five groups | `make coverage` |
 | Proofs | proved | kac_lpm_ctx (eight contexts) and kac_lpm_walk (eight contexts, four node words) proved by k-induction, and every cover statement of both reached | `make formal` |
 | Gate-level run of `lpm_depths` on the synthesized full-size netlist, and control outputs known after reset from unknown state | pass | both pass | `make gate-lpm-test`, `make gate-lpm-reset` |
 | Mutants, 30 rows drawn across the LPM units and the shared AXI4-Lite slave (M33 to M62) | every mutant killed or proved equivalent, at most two waived | 29 killed, M41 proved equivalent by eqy, none waived | `make mutants` |
-| Layout of `kac_lpm_top` whole at 320 MHz with its full 2,048 node words | every net routed, no DRC violation, no negative slack at WC and BC | **not met**: in two attempts detailed routing did not finish; global routing had no overflow and no negative estimated slack (see the known issues) | `make pnr` |
+| Layout of `kac_lpm_top` whole at 320 MHz with its full 2,048 node words | every net routed, no DRC violation, no negative slack at WC and BC | **not met**: detailed routing has never finished, and on the current RTL global routing had no overflow but an estimated worst setup slack of -15.45 ps (see the known issues) | `make pnr` |
 
-Cells per unit from `make synth`: kac_lpm_ctx 5,771, kac_lpm_node 4,692, kac_lpm_reg 4,654 (with kac_axil_slave) and kac_lpm_walk 1,186, with the node memory in 27 fakeram7_2048x39 macros. The worst synthesized path runs from the head index of the context ring through the arbiter to the address pins of the 27 node-memory macros, driven by one gate before placement.
+Cells per unit from `make synth`: kac_lpm_ctx 5,679, kac_lpm_node 4,692, kac_lpm_reg 4,774 (with kac_axil_slave) and kac_lpm_walk 1,209, with the node memory in 27 fakeram7_2048x39 macros. The worst synthesized path runs from the head index of the context ring through the arbiter to the address pins of the 27 node-memory macros, driven by one gate before placement.
 
 ## Flow table
 
@@ -242,7 +242,7 @@ Each line is a missed target, a check not yet run, or a weakness that is known. 
 - The classifier's `regs` test does not check the read-back of unaligned addresses or of the `LENGTH1` to `LENGTH4` bits above length 32 of an IPv4 table, which the interface specification defines.
 - The filter words carry no parity, as specified. A flipped filter bit makes the lookups that use it miss their rules without an error flag, and no test injects one.
 - A test that fails stops before it writes coverage, so the failing performance tests add nothing to `make coverage`.
-- LPM engine: the layout target is missed. `make pnr` lays out `kac_lpm_top` whole at its full 2,048 node words, in 27 fakeram7_2048x39 macros on a 500 x 420 um die at 48% utilization, and in two attempts at that size detailed routing did not finish. Both placed the engine, built its clock tree and ended global routing with no overflow (4.79% of the routing resources used, 644,174 um of wire) and +2.85 ns of worst setup slack estimated from the global routes at WC. The first was stopped in detailed routing when its machine was shut down. The second ran its detailed routing twice from the global routes: with four threads the router's memory rose to 19.7 GB, 1.5 GB a minute, at 12% of its first iteration, and with one thread it held 11.5 GB at 10% of the first iteration after 11 minutes, which puts one iteration near two hours. Both were stopped to keep the machine's other builds alive. A third run of the router from the same global routes, with four threads and without its maze log, held 7.7 GB at 10% of the first iteration after 3 minutes and 14.6 GB two minutes later, and was stopped. Its memory grows with the part of the die routed, about 6 GB a tenth, not with the thread count, so the whole first iteration would need several times the machine's 23 GB. No routed DRC, slack or unrouted-net figure of the engine exists. The earlier layouts at 512 node words did not finish detailed routing either.
+- LPM engine: the layout target is missed. `make pnr` lays out `kac_lpm_top` whole at its full 2,048 node words, in 27 fakeram7_2048x39 macros on a 500 x 420 um die, and detailed routing has never finished at that size. On the current RTL, `make pnr PNR_UNITS=kac_lpm_top PNR_JOBS=1 NUM_CORES=4` placed the engine, built its clock tree and ended global routing with no overflow (4.33% of the routing resources used, 586,647 um of wire) and an estimated worst setup slack of -15.45 ps at WC (total -26.80 ps). The failing path is the recovery check of a `kac_lpm_walk` level register against `rst_ni`, which arrives 625 ps after the clock edge by the SDC and then passes a chain of hold buffers that the SDC's minimum input delay needs. The same steps on the RTL before the address-select change gave +3.47 ps on the same kind of path. Neither the RTL nor the constraints were changed for it, because the path was never timed after detailed routing. Detailed routing reached 11.1 GB at 10% of its first iteration after 2 minutes 22 seconds and was stopped at 16.7 GB, to keep the machine's other builds alive. Earlier runs on the 1.2 RTL behaved alike (19.7 GB at 12% with four threads, 11.5 GB at 10% after 11 minutes with one), so the router's memory grows with the part of the die routed, about 6 GB a tenth, and its first iteration would need several times the machine's 23 GB. No routed DRC, slack or unrouted-net figure of the engine exists.
 - Three mutants change only a reset value (M21, M30, M41) and survive their tests. `make mutants` proves each equivalent to the design with eqy's sby strategy. M21 is proved with every register of kac_rob except arrive_q and arrive_complete_q matched by name, and M30 on kac_walk_sched under a harness that lets only contexts allocated since reset request, which kac_walk meets but which the proof does not show.
 - LPM engine: the long update test holds 4,080 to 4,096 prefixes, not exactly 4,096, and its table was shaped by 4,000 earlier updates that the test does not replay. The table builder checks each update of the long sequence only in the address range of the rewritten node, and the whole table every 250 updates. The testbench checks every result of the test against the linear-search model.
 - LPM engine: `lpm_root_then_commit` needs its fast host port and unstalled keys and results to see a key cross another table's root write and a later commit. Its seed then changes nothing, so the test is one fixed sequence.
