@@ -232,7 +232,7 @@ Cells per unit from `make synth-flow`: kac_flow_upd 23,415, kac_flow_match 9,212
 Each line is a missed target, a check not yet run, or a weakness that is known. The failing tests are listed in `dv/known_issues.txt`.
 
 - IPv4 throughput misses 8.6 cycles per lookup from 25 enabled source lengths on: 8.62 at 25, 8.63 at 26, 8.98 at 27, 9.19 at 28 and 10.64 at 32 (`make test`, `acl4k_len25` to `acl4k_len28`, `acl4k_len32`). The largest count that meets it is 24 lengths, at 7.86 (`acl4k_len24`). The filter window retires about 3.0 probes per cycle on these sets and every lookup probes every enabled length. The window was restructured twice for this figure.
-- The idle-latency target of 48 cycles is not met on IPv6 tables with many enabled source lengths. The hash unit sends four lengths a cycle from its four CRC units, and each of the four filter banks of a half reads for one probe a cycle, so probes whose banks collide are replayed, as the requirements specify. The RTL was not changed for this figure. A key whose only positive is at the shortest of N enabled lengths takes from ceil(N/4) + 12 cycles, with no bank conflict, up to N + 12 cycles, when every probe waits for its bank, and which it takes depends on its source address. By that bound no key can take more than 48 cycles below 37 enabled lengths. Source addresses found by a search over the filter banks take more than 48 cycles from 50 lengths on (49 cycles, `latency_ipv6_len50`), and none found at 49 lengths does (48 cycles, `latency_ipv6_len49`), so the smallest count at which a key can exceed 48 cycles lies between 37 and 50. Random source addresses exceed 48 cycles rarely below 64 lengths: none of 20,000 at 56, 58 and 60 lengths, and 2 of 20,000 at 62. With all 128 lengths enabled and the positive at length 3, a searched address takes 101 cycles (`latency_ipv6_len128`), 20,000 random addresses took 49 to 73 cycles in a run outside `make test`, and the 16 keys of `latency_ipv6_128` take up to 59. With no bank conflict that lookup would take 44 cycles. On the generated IPv6 set the worst qualifying key takes 41 cycles (`latency_ipv6_2k`).
+- The idle-latency target of 48 cycles is not met on IPv6 tables with many enabled source lengths. The hash unit sends four lengths a cycle from its four CRC units, and each of the four filter banks of a half reads for one probe a cycle, so probes whose banks collide are replayed, as the requirements specify. The RTL was not changed for this figure. A key whose only positive is at the shortest of N enabled lengths takes from ceil(N/4) + 12 cycles, with no bank conflict, up to N + 12 cycles, when every probe waits for its bank, and which it takes depends on its source address. The 12 cycles are measured, not derived: on about 300,000 simulated keys from 40 to 128 lengths the latency was exactly 12 cycles more than a cycle model of the filter window gives for the positive probe, and that model never exceeds N + 12. By this bound no key takes more than 48 cycles below 37 enabled lengths, which is not proved. Source addresses found by a search over the filter banks take more than 48 cycles from 50 lengths on (49 cycles, `latency_ipv6_len50`), and none found at 49 lengths does (48 cycles, `latency_ipv6_len49`), so the smallest count at which a key can exceed 48 cycles lies between 37 and 50. Random source addresses exceed 48 cycles rarely below 64 lengths: none of 20,000 at 56, 58 and 60 lengths, and 2 of 20,000 at 62. With all 128 lengths enabled and the positive at length 3, a searched address takes 101 cycles (`latency_ipv6_len128`), 20,000 random addresses took 49 to 73 cycles in a run outside `make test`, and the 16 keys of `latency_ipv6_128` take up to 59. With no bank conflict that lookup would take 44 cycles. On the generated IPv6 set the worst qualifying key takes 41 cycles (`latency_ipv6_2k`).
 - The SRAM bits per rule meet the target by array size, but the ASAP7 fakeram macros come in fixed shapes, so the macros that `make synth` places hold 283.9 bits per rule.
 - kac_walk meets setup at the slow corner by 9.4 ps after layout, the smallest margin of the eight units.
 - `make pnr` has not been run from start to end as one target since release 1.0. Its first run, two units at a time on four cores, had finished none after two hours and was stopped. Every classifier unit has since been laid out clean by runs limited to some units (see Layout), and the LPM engine and the flow table have no finished layout (see below). A run of the whole list would take well over the four hours that its units took in those runs.
