@@ -134,15 +134,16 @@ Walk
 
 ``kac_walk`` keeps, for each context, its state, current pointer, depth, saved child, read count, bound, key type, table ID, age and error flags. Tries waiting for a context are held in a pool of 64 entries shared by all contexts. Each context keeps the head of its queue in its own register, and the rest of the queue is a linked list whose entries and links sit in two 1R1W register files, with a free list. The pool accepts one push per cycle, and a trie start takes the context's head register, so several contexts can start tries in one cycle. One register-file read per cycle refills a head that was just taken, or drains the queue of a stopped context. The root unit stalls only when all 64 entries are used. A context never waits on the front end except for its wildcard trie, so the pool always drains.
 
-Each dependent node read takes three cycles:
+Each dependent node read takes two cycles:
 
 1. Issue. The scheduler picks, per bank, the oldest ready context that needs that bank, and drives the RAM address. An IPv6 context needs both banks and is served only when it is the oldest ready context. A commit write to a bank takes that bank in its cycle.
 2. Read and compare. The RAM data is out, ``lane_req`` names the context, and ``kac_match`` compares the word with the key and registers its verdict.
-3. Decide. The walk takes ``lane_resp`` and sets the next pointer: the next list word, the saved child, or the end of the trie. When the trie ends, the next trie of the context is popped and its threshold is compared with ``lane_resp.best`` in the same cycle, so the next read issues in the following cycle without a bubble.
+
+In the cycle after the compare, the walk takes ``lane_resp`` and sets the next pointer: the next list word, the saved child, or the end of the trie. A context whose verdict goes on within the trie bids for its next read in that same cycle, with the bank of the new pointer, and the scheduler weighs it with the contexts that were already ready. When it loses its bank, it waits in the ready state like any other context. The compare of that read sees the best match after the previous word, because ``kac_match`` updates the best in the verdict cycle. When the trie ends, the next trie of the context is popped and its threshold is compared with ``lane_resp.best`` in the verdict cycle, and its first read issues in the following cycle. A lookup that reads eight nodes of one trie therefore spends 16 cycles in the walk from its first issue to its last verdict.
 
 Before each read the count is compared with the bound latched at admission, and a context whose count is not below it stops with the overrun flag. A parity error from a lane stops the context with the parity flag. A parity abort from the root unit is queued behind the tries that came before it, so the first error in search order is the one reported. A stopped context discards its queued tries and those that still arrive, and completes when its front end is done and its queue is drained. When a context's queue is empty and its front end is done, its table's ``WILDCARD`` register is loaded into the head register as one more queue entry. Its threshold is compared with the best when it starts, like any other trie, and it is searched when it is valid, its key type equals the context's and its threshold beats the best. Otherwise the lookup completes. Completions are taken one per cycle, and each frees its context at once.
 
-``kac_match`` decodes the word or pair into one rule layout with 128-bit prefixes and compares source and destination prefixes under their length masks, both port ranges, the protocol and the table ID, and checks parity. For an IPv4 word only bits 31:0 of the key's address fields reach the prefix compare and the child choice, and lane 1 reads a key copy that holds no other address bits. It holds each context's best rule and action, updated in the decide cycle, and forms the result on ``done``: the best rule and action when there is one and no error flag, and otherwise the default action latched at admission.
+``kac_match`` decodes the word or pair into one rule layout with 128-bit prefixes and compares source and destination prefixes under their length masks, both port ranges, the protocol and the table ID, and checks parity. For an IPv4 word only bits 31:0 of the key's address fields reach the prefix compare and the child choice, and lane 1 reads a key copy that holds no other address bits. It holds each context's best rule and action, updated in the verdict cycle, and forms the result on ``done``: the best rule and action when there is one and no error flag, and otherwise the default action latched at admission.
 
 Return
 ------

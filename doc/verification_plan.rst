@@ -441,6 +441,14 @@ The covers of ``kac_walk`` are compiled only when ``FORMAL`` is not defined, bec
      - An IPv6 context and an IPv4 context are ready for a read in the same cycle
      - ``kac_walk``
      - ``tables8_mix``
+   * - ``walk_step_issue``
+     - A context issues its next read in the cycle of the verdict on its last one
+     - ``kac_walk``
+     - ``deep_trie``
+   * - ``walk_step_waits``
+     - A context whose verdict goes on within the trie loses its bank in that cycle and waits in the ready state
+     - ``kac_walk``
+     - ``many_tries``
 
 .. list-table:: Errors
    :header-rows: 1
@@ -761,7 +769,7 @@ Two classifier faults change only a reset value that never reaches a port. The p
 
 The clock-gated head cache of ``kac_rob`` is moved onto the ungated clock with an enable (``formalff -declockgate``) before the M21 proof, because eqy steps one global clock.
 
-The M30 proof places the scheduler in a harness (``kac_walk_sched_env.sv``) that passes ready and load requests only for contexts allocated since reset. The fault is not equivalent without that contract, because an age bit that no allocation has rewritten would then decide between two requesting contexts. ``kac_walk`` meets the contract wherever its lanes answer only the reads it issued, as the walk proof assumes. A context then leaves idle only when it is allocated, it is ready only in its ready state, and it requests a queue load only while queued, which the assertion ``idle_queue_a`` and the walk proof rule out for an idle context.
+The M30 proof places the scheduler in a harness (``kac_walk_sched_env.sv``) that passes ready and load requests only for contexts allocated since reset. The fault is not equivalent without that contract, because an age bit that no allocation has rewritten would then decide between two requesting contexts. ``kac_walk`` meets the contract wherever its lanes answer only the reads it issued, as the walk proof assumes. A context then leaves idle only when it is allocated, it bids for a read only in its ready state or in the cycle of the verdict on its own last read, and it requests a queue load only while queued, which the assertion ``idle_queue_a`` and the walk proof rule out for an idle context.
 
 Note that eqy's ``sat`` strategy is not used. With the installed eqy it passed a two-register test design whose gate reset value reached the output, which the sby strategy rejected.
 

@@ -116,8 +116,11 @@ module kac_walk
 
   // Scheduling
   logic [NumCtx-1:0] ready;
+  logic [NumCtx-1:0] step_bid;
+  logic [NumCtx-1:0] sched_ready;
   logic [NumCtx-1:0] ipv6;
   logic [NumCtx-1:0] bank;
+  logic [NumCtx-1:0] sched_bank;
   logic [1:0] bank_busy;
   logic [1:0][NumCtx-1:0] grant;
   logic grant_ipv6;
@@ -132,8 +135,10 @@ module kac_walk
   ctx_walk_t [NumLanes-1:0] read_walk_q;
   ctx_walk_t [NumLanes-1:0] resp_walk_q;
   logic [NumLanes-1:0] trie_end;
+  logic [NumLanes-1:0] lane_go;
   ctx_walk_t [NumLanes-1:0] lane_next;
   logic [NumLanes-1:0][NumCtx-1:0] lane_hit;
+  logic [NumLanes-1:0][NumCtx-1:0] lane_bid;
 
   // Trie starts
   logic [NumCtx-1:0] start_on;
@@ -162,13 +167,22 @@ module kac_walk
 
   assign stopped = overrun_q | parity_q;
 
-  // Scheduler inputs
+  // Scheduler inputs. A context whose verdict goes on within its trie bids in the verdict cycle
+  // with the bank of its next pointer, which saves a cycle on every dependent read.
   for (genvar c = 0; c < NumCtx; c++) begin : g_sched_in
     assign ready[c] = state_q[c] == CtxReady;
     assign ipv6[c] = info[c].key_type == KeyIpv6;
     assign bank[c] = walk[c].ptr.bank;
     assign finish_req[c] = state_q[c] == CtxFinish;
     assign budget_empty[c] = budget[c] == '0;
+
+    assign step_bid[c] = ((lane_hit[0][c] && lane_go[0]) || (lane_hit[1][c] && lane_go[1])) &&
+        !budget_empty[c];
+    assign lane_bid[0][c] = lane_hit[0][c] && step_bid[c];
+    assign lane_bid[1][c] = lane_hit[1][c] && step_bid[c];
+    assign sched_ready[c] = ready[c] || step_bid[c];
+    assign sched_bank[c] = lane_hit[0][c] ? lane_next[0].ptr.bank :
+        lane_hit[1][c] ? lane_next[1].ptr.bank : bank[c];
   end
 
   assign bank_busy[0] = commit_i.valid && (commit_i.target == CommitNode0);
@@ -179,9 +193,9 @@ module kac_walk
       .rst_ni       (rst_ni),
       .alloc_valid_i(alloc_i.valid),
       .alloc_ctx_i  (alloc_i.ctx),
-      .ready_i      (ready),
+      .ready_i      (sched_ready),
       .ipv6_i       (ipv6),
-      .bank_i       (bank),
+      .bank_i       (sched_bank),
       .bank_busy_i  (bank_busy),
       .finish_req_i (finish_req),
       .load_req_i   (load_req),
@@ -199,11 +213,14 @@ module kac_walk
     logic [NodeAddrW-1:0] read_addr;
     logic [ BankIdxW-1:0] addr;
 
-    // Select the granted context's walk state, which stays put until its verdict
+    // Select the granted context's walk state, or the next step of a lane's verdict
     always_comb begin
       issue_walk[b] = '0;
       for (int unsigned c = 0; c < NumCtx; c++) begin
-        issue_walk[b] |= grant[b][c] ? walk[c] : '0;
+        issue_walk[b] |= (grant[b][c] && !step_bid[c]) ? walk[c] : '0;
+      end
+      for (int unsigned l = 0; l < NumLanes; l++) begin
+        issue_walk[b] |= |(grant[b] & lane_bid[l]) ? lane_next[l] : '0;
       end
     end
 
@@ -279,6 +296,7 @@ module kac_walk
     assign step = resp.prio || list_end;
     assign child = (resp.prio || cur_head) ? resp.child : cur_child;
     assign trie_end[l] = (resp.prio && resp.stop) || (step && kac_ptr_null(child));
+    assign lane_go[l] = !resp.parity_error && !trie_end[l];
 
     // Save the head's child, then go down or along the list
     assign lane_next[l] = '{
@@ -416,7 +434,7 @@ module kac_walk
                 overrun_d[c] = 1'b1;
                 flush[c] = 1'b1;
               end else begin
-                state_d[c] = CtxReady;
+                state_d[c] = issued[c] ? CtxRead : CtxReady;
                 walk_we[c] = 1'b1;
               end
             end
@@ -723,7 +741,7 @@ module kac_walk
   `KAC_ASSERT(done_live_a, done_ok)
   `KAC_ASSERT(done_clean_a, done_clean)
   `KAC_ASSERT(trie_live_a, trie_ok)
-  `KAC_ASSERT(one_flight_a, (issued & flight_q) == '0)
+  `KAC_ASSERT(one_flight_a, (issued & flight_q & ~lane_ctx_hit) == '0)
   `KAC_ASSERT(resp_flight_a, (lane_ctx_hit & ~flight_q) == '0)
   `KAC_ASSERT(read_bound_a, &bound_ok)
   `KAC_ASSERT(read_banks_a, banks_ok)
@@ -738,7 +756,7 @@ module kac_walk
       assert (alloc_ok);
       assert (done_ok);
       assert (done_clean);
-      assert ((issued & flight_q) == '0);
+      assert ((issued & flight_q & ~lane_ctx_hit) == '0);
       assert ((lane_ctx_hit & ~flight_q) == '0);
       assert (&bound_ok);
       assert (banks_ok);
@@ -873,6 +891,10 @@ module kac_walk
   `KAC_COVER(walk_pool_full, trie_valid_i && !trie_ready_o)
   `KAC_COVER(walk_both_banks, |grant[0] && |grant[1] && !grant_ipv6)
   `KAC_COVER(walk_pair_ipv4_contend, |(ready & ipv6) && |(ready & ~ipv6) && (bank_busy == 2'b00))
+
+  // A verdict that steps down the trie issues the next read at once, or loses its bank and waits
+  `KAC_COVER(walk_step_issue, |(step_bid & issued))
+  `KAC_COVER(walk_step_waits, |(step_bid & ~issued))
 
   // Errors
   `KAC_COVER(err_overrun_at_bound, |overrun_at_bound)

@@ -685,12 +685,12 @@ module tb_kac_walk;
         rd.w1 = lk_v6[lk] ? lane_word[1] : '0;
         ctx_seen[c].push_back(rd);
 
-        // Dependent reads of one context are at least three cycles apart
+        // Dependent reads of one context are at least two cycles apart
         if (ctx_reads[c] > 0) begin
-          if (cycle - ctx_last_read[c] < 3) begin
+          if (cycle - ctx_last_read[c] < 2) begin
             error($sformatf("ctx %0d reads %0d cycles apart", c, cycle - ctx_last_read[c]));
           end
-          if (cycle - ctx_last_read[c] == 3) cover_hit("read_gap3");
+          if (cycle - ctx_last_read[c] == 2) cover_hit("read_gap2");
           else cover_hit("read_gap_longer");
         end
         ctx_last_read[c] = cycle;
@@ -1954,7 +1954,7 @@ module tb_kac_walk;
       "result_miss",
       "commit_under_walk",
       "commit_other_target",
-      "read_gap3",
+      "read_gap2",
       "trie_backpressure",
       "two_lanes",
       "root_drop",
