@@ -27,7 +27,7 @@ The top-level testbench (``kac_tb``) is module-based SystemVerilog with tasks. I
    * - Filter monitor
      - Watches the probes retired by the filter and flags a negative probe of any prefix listed in ``filter.txt``
 
-The table builder (``dv/scripts/kac_tables.py``), the rule-set generator (``dv/scripts/kac_ruleset.py``) and the search model (``dv/scripts/kac_search.py``) are described by their ``--help``. ``python3 dv/scripts/kac_cases.py --out build/cases`` writes every generated case in about 45 seconds on one core, the same files on every run. For each case it replays ``prog.txt`` on a model of the registers and RAMs, runs the search procedure of the interface specification on the result, and compares every key with the reference before it moves on. It also checks that the tries hold exactly the rules of the list and that each threshold is the lowest rule ID of its trie. A disagreement stops the script with ``FAIL kac_cases`` and a non-zero exit.
+The table builder (``dv/scripts/kac_tables.py``), the rule-set generator (``dv/scripts/kac_ruleset.py``) and the search model (``dv/scripts/kac_search.py``) are described by their ``--help``. ``python3 dv/scripts/kac_cases.py --out build/cases`` writes every generated case in about 80 seconds on one core, the same files on every run. For each case it replays ``prog.txt`` on a model of the registers and RAMs, runs the search procedure of the interface specification on the result, and compares every key with the reference before it moves on. It also checks that the tries hold exactly the rules of the list and that each threshold is the lowest rule ID of its trie. A disagreement stops the script with ``FAIL kac_cases`` and a non-zero exit.
 
 Case files
 ----------
@@ -121,7 +121,7 @@ The IPv6 sets use the same rules with source lengths /128 20, /64 30, /48 20, /5
 Test list
 ---------
 
-The findings are DR1 to DR14 of the document "Design review".
+The findings are DR1 to DR14 and DR22 of the document "Design review".
 
 .. list-table::
    :header-rows: 1
@@ -243,6 +243,22 @@ The findings are DR1 to DR14 of the document "Design review".
      - Idle latency with all 128 IPv6 lengths enabled and one rule at length 3 in table 2, with 16 searched keys as above. At most 48 cycles
      - 1 rule, 2,016 keys
      - DR6
+   * - ``latency_deep_ipv4_26``, ``latency_deep_ipv4_27``, ``latency_deep_ipv4_32``
+     - Idle latency of lookups that read eight nodes, with IPv4 lengths 1 to N enabled in table 1, where N ends the test name. Eight rules share one /1 source prefix and have destination prefixes of lengths 0 to 7 on one path, one ordinary rule per node, and only the deepest one matches the keys. Every key has its only positive probe at length 1, and the last 16 are searched as above. At most 48 cycles. N = 26 is the largest count whose keys meet the target and N = 27 the smallest that misses it
+     - 8 rules, 2,016 keys
+     - DR22
+   * - ``latency_deep_ipv6_33``, ``latency_deep_ipv6_34``, ``latency_deep_ipv6_128``
+     - The same with IPv6 lengths 1 to N enabled in table 2. N = 33 is the largest count whose keys meet the target and N = 34 the smallest that misses it
+     - 8 rules, 2,016 keys
+     - DR22
+   * - ``latency_multi_ipv4_25``, ``latency_multi_ipv4_26``, ``latency_multi_ipv4_32``
+     - Idle latency of lookups whose eight node reads are spread over five tries, with IPv4 lengths 1 to N enabled in table 1. Every key has positive probes at lengths 4 to 1 of four nested source prefixes, whose tries are read two, two, one and one nodes deep, and then reads two nodes of the wildcard trie. Only the last rule read matches, so every trie is searched. Each change of trie costs the walk a cycle, so no shape of eight reads is slower. The last 16 keys are searched for a late length-4 probe, which starts the walk. At most 48 cycles. N = 25 is the largest count whose keys meet the target and N = 26 the smallest that misses it
+     - 8 rules, 2,016 keys
+     - DR22
+   * - ``latency_multi_ipv6_29``, ``latency_multi_ipv6_30``, ``latency_multi_ipv6_128``
+     - The same with IPv6 lengths 1 to N enabled in table 2. N = 29 is the largest count whose keys meet the target and N = 30 the smallest that misses it
+     - 8 rules, 2,016 keys
+     - DR22
 
 The following findings need tests that use the cases above in another way, and the testbench adds them: a ``BOUND`` write under traffic on ``bound_cases`` (DR10), a reset in mid-traffic followed by a full reload, with a key and a host access in the first cycle after reset (DR13), and result back-pressure that fills all 32 result slots. The latency target is also measured on the generated keys of ``acl4k`` and ``ipv6_2k`` (tests ``latency_acl4k`` and ``latency_ipv6_2k``). DR9 is covered by the cell count of ``make synth``, not by a test.
 
@@ -676,7 +692,7 @@ Every test named after a case loads the case, sends all of its keys with random 
    * - ``acl4k``, ``acl4k_len16``, ``acl4k_len24``, ``acl4k_len25``, ``acl4k_len26``, ``acl4k_len27``, ``acl4k_len28``, ``acl4k_len32``, ``ipv6_2k``
      - same name
      - Throughput with no key stalls and no back-pressure: cycles from the first key accepted to the last result, divided by the lookups
-   * - ``latency_ipv4_32``, ``latency_ipv6_128``, ``latency_ipv6_len49``, ``latency_ipv6_len50``, ``latency_ipv6_len128``
+   * - ``latency_ipv4_32``, ``latency_ipv6_128``, ``latency_ipv6_len49``, ``latency_ipv6_len50``, ``latency_ipv6_len128``, ``latency_deep_ipv4_26``, ``latency_deep_ipv4_27``, ``latency_deep_ipv4_32``, ``latency_deep_ipv6_33``, ``latency_deep_ipv6_34``, ``latency_deep_ipv6_128``, ``latency_multi_ipv4_25``, ``latency_multi_ipv4_26``, ``latency_multi_ipv4_32``, ``latency_multi_ipv6_29``, ``latency_multi_ipv6_30``, ``latency_multi_ipv6_128``
      - same name
      - Idle latency on the directed latency sets, as defined below
    * - ``latency_acl4k``, ``latency_ipv6_2k``

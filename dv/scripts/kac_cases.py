@@ -1049,7 +1049,7 @@ WINDOW_ROWS = 4
 
 
 class FilterTiming:
-    """Idle-engine timing of one IPv6 key's probes in the filter window.
+    """Idle-engine timing of one key's probes in the filter window.
 
     The hash unit offers one group of four probes a cycle while a window row
     is free. Each half grants every bank to its oldest waiting probe, and the
@@ -1059,27 +1059,29 @@ class FilterTiming:
     follows the retirement of the positive probe by a fixed number of cycles.
     """
 
-    def __init__(self, table, top):
+    def __init__(self, table, top, ktype=kt.IPV6):
+        self.width = kt.WIDTH[ktype]
+        size = self.width // 8
         self.lengths = list(range(top, 0, -1))
-        empty = zlib.crc32(bytes(18))
+        empty = zlib.crc32(bytes(size + 2))
         self.base = {}
         self.masks = {}
         self.change = {}
 
         # Hash every length with a zero address
         for length in self.lengths:
-            crc = zlib.crc32(bytes([table]) + bytes(16) + bytes([length]))
+            crc = zlib.crc32(bytes([table]) + bytes(size) + bytes([length]))
             self.base[length] = self.bank_pair(crc)
 
         # Find the bank bits that each address bit flips
         rows = [0] * len(BANK_CRC_BITS)
-        for bit in range(128):
-            crc = zlib.crc32(bytes(1) + (1 << bit).to_bytes(16, "big") + bytes(1)) ^ empty
+        for bit in range(self.width):
+            crc = zlib.crc32(bytes(1) + (1 << bit).to_bytes(size, "big") + bytes(1)) ^ empty
             self.change[bit] = self.bank_pair(crc)
             for position, crc_bit in enumerate(BANK_CRC_BITS):
                 rows[position] |= (crc >> crc_bit & 1) << bit
         for length in self.lengths:
-            self.masks[length] = [row & kt.prefix_mask(length, 128) for row in rows]
+            self.masks[length] = [row & kt.prefix_mask(length, self.width) for row in rows]
 
     @staticmethod
     def bank_pair(crc):
@@ -1153,19 +1155,20 @@ class FilterTiming:
     def estimate(self, src, rule_length):
         return self.retire(self.probe_banks(src), self.lengths.index(rule_length))
 
-    def slow_sources(self, rng, prefix, rule_length, width, count):
+    def slow_sources(self, rng, prefix, rule_length, beam_width, count):
         """Search source addresses whose positive probe retires late.
 
-        Bit 127 - L of the address first enters the hash at length L + 1, so
-        the lengths are decided from the rule's length upwards, two choices
-        each. The search keeps the width best address prefixes, ranked by the
-        retirement of the positive probe over the lengths decided so far.
+        Bit W - 1 - L of a W-bit address first enters the hash at length
+        L + 1, so the lengths are decided from the rule's length upwards, two
+        choices each. The search keeps the beam_width best address prefixes,
+        ranked by the retirement of the positive probe over the lengths
+        decided so far.
         """
         top = len(self.lengths)
         beam = [(prefix, [self.banks(prefix, rule_length - step)
                           for step in range(rule_length)])]
         for length in range(rule_length + 1, top + 1):
-            bit = 128 - length
+            bit = self.width - length
             flip_low, flip_high = self.change[bit]
             first = min(4 - (top - length) % 4, length)
 
@@ -1179,12 +1182,36 @@ class FilterTiming:
                     ranked.append((self.retire(probes, length - rule_length, first),
                                    rng.random(), choice, probes))
             ranked.sort(key=lambda item: (-item[0], item[1]))
-            beam = [(src, probes) for _, _, src, probes in ranked[:width]]
-        below = (1 << (128 - top)) - 1
-        return [src | rng.getrandbits(128) & below for src, _ in beam[:count]]
+            beam = [(src, probes) for _, _, src, probes in ranked[:beam_width]]
+        below = (1 << (self.width - top)) - 1
+        return [src | rng.getrandbits(self.width) & below for src, _ in beam[:count]]
 
 
-def one_rule_latency_case(out, name, top, rule_length, random_count, slow_count, width):
+def enable_lengths(table, top):
+    """Return a load step that enables source lengths 1 to top of table."""
+    vector = (1 << top + 1) - 2
+
+    def extra(builder, program):
+        program.comment(f"enable lengths 1 to {top}")
+        builder.image.settings[table].lengths = vector
+        for index in range(5):
+            program.table_reg(table, kt.TBL_LENGTH0 + 4 * index,
+                              vector >> 32 * index & 0xFFFFFFFF)
+
+    return extra
+
+
+def retire_stats(timing, rule_length, groups):
+    """Return the latest estimated retirement of the positive probe in each key group."""
+    stats = []
+    for label, group in groups:
+        if group:
+            latest = max(timing.estimate(src, rule_length) for src in group)
+            stats.append(f"{len(group)} {label} keys, positive retires by filter cycle {latest}")
+    return stats
+
+
+def one_rule_latency_case(out, name, top, rule_length, random_count, slow_count, beam_width):
     """One IPv6 rule in table 2 with lengths 1 to top enabled.
 
     Every key has the rule's prefix, and its only positive probe is the
@@ -1196,15 +1223,7 @@ def one_rule_latency_case(out, name, top, rule_length, random_count, slow_count,
     tables = {table: cfg(table, kt.IPV6, bound=100)}
     prefix = rng.getrandbits(128) & kt.prefix_mask(rule_length, 128)
     rules = [rule(5, table, kt.IPV6, prefix, rule_length, 0, 0, action=0x1234)]
-    vector = (1 << top + 1) - 2
-
-    def extra(builder, program):
-        program.comment(f"enable lengths 1 to {top}")
-        builder.image.settings[table].lengths = vector
-        for index in range(5):
-            program.table_reg(table, kt.TBL_LENGTH0 + 4 * index,
-                              vector >> 32 * index & 0xFFFFFFFF)
-
+    extra = enable_lengths(table, top)
     _, _, searcher = preview(tables, rules, extra)
 
     def one_positive(src):
@@ -1224,7 +1243,7 @@ def one_rule_latency_case(out, name, top, rule_length, random_count, slow_count,
     timing = FilterTiming(table, top)
     slow = []
     if slow_count:
-        slow = timing.slow_sources(rng, prefix, rule_length, width, slow_count)
+        slow = timing.slow_sources(rng, prefix, rule_length, beam_width, slow_count)
     for src in slow:
         key = one_positive(src)
         if key is None:
@@ -1233,10 +1252,7 @@ def one_rule_latency_case(out, name, top, rule_length, random_count, slow_count,
 
     # Record the estimated retirement of the positive probe
     stats = [f"lengths 1 to {top} enabled, one rule at length {rule_length}"]
-    for label, group in (("random", sources), ("searched", slow)):
-        if group:
-            latest = max(timing.estimate(src, rule_length) for src in group)
-            stats.append(f"{len(group)} {label} keys, positive retires by filter cycle {latest}")
+    stats += retire_stats(timing, rule_length, (("random", sources), ("searched", slow)))
     emit(out, name, tables, [rules], keys, extra=extra, stats=stats)
 
 
@@ -1250,6 +1266,195 @@ def case_latency_ipv6_len50(out):
 
 def case_latency_ipv6_len128(out):
     one_rule_latency_case(out, "latency_ipv6_len128", 128, 3, 2000, 16, 100)
+
+
+def path_latency_case(out, name, ktype, top, depths, wildcard_depth, random_count, slow_count,
+                      beam_width):
+    """Eight rules on one destination path, spread over the tries of one lookup.
+
+    Lengths 1 to top are enabled in table 1 (IPv4) or 2 (IPv6). depths gives
+    the node count of each source-prefix trie, longest prefix first, under
+    nested prefixes of lengths len(depths) down to 1, and wildcard_depth that
+    of the wildcard trie. Each node holds one ordinary rule, and only the last
+    rule read matches the keys, so the best match stays empty and every trie
+    is searched. Every key must have positive probes at exactly those lengths,
+    read all eight nodes and return the last rule. The random keys come
+    first, then the keys whose first positive probe retires latest in the
+    filter timing search.
+    """
+    rng = random.Random(name)
+    width = kt.WIDTH[ktype]
+    table = 1 if ktype == kt.IPV4 else 2
+    tables = {table: cfg(table, ktype, bound=100)}
+    lengths = list(range(len(depths), 0, -1))
+
+    # Draw nested source prefixes with distinct k1 values
+    while True:
+        prefix = rng.getrandbits(width) & kt.prefix_mask(len(depths), width)
+        hashes = [kt.hash_prefix(table, ktype, prefix, length) for length in lengths]
+        if len({k1 for k1, _ in hashes}) == len(hashes):
+            break
+    dst = rng.getrandbits(width)
+
+    # Place one rule per node, matching the keys only in the last one
+    tries = [("k1", k1) for k1, _ in hashes]
+    groups = list(zip(lengths, depths))
+    if wildcard_depth:
+        tries.append(("wild", table))
+        groups.append((0, wildcard_depth))
+    total = sum(count for _, count in groups)
+    rules = []
+    for length, count in groups:
+        for depth in range(count):
+            index = len(rules)
+            port = 80 if index == total - 1 else 1000 + index
+            rules.append(rule(10 + index, table, ktype, prefix, length, dst, depth,
+                              dport=(port, port)))
+    extra = enable_lengths(table, top)
+    builder, model, searcher = preview(tables, rules, extra)
+
+    # Check each trie for single-rule nodes and its root entry or WILDCARD value
+    if sorted(builder.tries) != sorted(tries):
+        raise ks.CaseError(f"{name}: the rules are not in the {len(tries)} tries expected")
+    owner = {}
+    for key, (_, count) in zip(tries, groups):
+        trie = builder.tries[key]
+        if len(trie.words) != count:
+            raise ks.CaseError(f"{name}: trie {key[0]} {key[1]:03x} has {len(trie.words)} "
+                               f"nodes, not {count}")
+        for ptr in trie.words:
+            fields = searcher.node(ktype, ptr)
+            if fields[3] or fields[0] & 0xFFF != kt.NULL_ADDR:
+                raise ks.CaseError(f"{name}: node {ptr:04x} is not one ordinary rule")
+            owner[ptr & 0xFFF if ktype == kt.IPV6 else ptr] = key
+        entry = model.roots[key[1]] if key[0] == "k1" else model.settings[table].wildcard
+        if entry >> 12 & 0x1FFF != trie.root:
+            raise ks.CaseError(f"{name}: trie {key[0]} {key[1]:03x} is not published")
+    if not wildcard_depth and model.settings[table].wildcard:
+        raise ks.CaseError(f"{name}: WILDCARD is set")
+
+    # Check that the filter holds the prefixes alone
+    filter_set = {(word, bit) for word, value in enumerate(model.filter)
+                  for bit in range(32) if value >> bit & 1}
+    prefix_bits = {bit for k1, k2 in hashes for bit in kt.filter_bits(k1, k2)}
+    if filter_set != prefix_bits:
+        raise ks.CaseError(f"{name}: {len(filter_set)} filter bits set, not the prefixes' "
+                           f"{len(prefix_bits)}")
+
+    positives = [(length, k1) for length, (k1, _) in zip(lengths, hashes)]
+    visits = [(key, count) for key, (_, count) in zip(tries, groups)]
+    last = (1, rules[-1].rid, rules[-1].action, ks.OK)
+
+    def path_key(src, redraw=False):
+        key = rs.make_key(src, dst, 1000, 80, 6)
+        trace = {}
+        result, reads = searcher.run(table, key, trace=trace)
+        if redraw and trace["positive"] != positives:
+            return None
+        seen = []
+        for ptr in trace["nodes"]:
+            if seen and seen[-1][0] == owner.get(ptr):
+                seen[-1] = (seen[-1][0], seen[-1][1] + 1)
+            else:
+                seen.append((owner.get(ptr), 1))
+        if trace["positive"] != positives or reads != total or seen != visits or result != last:
+            found = [length for length, _ in trace["positive"]]
+            split = "+".join(str(count) for _, count in seen)
+            raise ks.CaseError(f"{name}: source {src:x} has positive lengths {found}, "
+                               f"{reads} node reads ({split}) and result {result}")
+        return table, key
+
+    # Draw random keys, again where a false positive adds a probe
+    sources = []
+    keys = []
+    while len(keys) < random_count:
+        src = prefix | rng.getrandbits(width - len(depths))
+        key = path_key(src, redraw=True)
+        if key is not None:
+            sources.append(src)
+            keys.append(key)
+
+    # Search slow keys for the first positive length
+    timing = FilterTiming(table, top, ktype)
+    slow = []
+    if slow_count:
+        slow = timing.slow_sources(rng, prefix, len(depths), beam_width, slow_count)
+    keys += [path_key(src) for src in slow]
+
+    # Record the estimated retirement of the first positive probe
+    stats = [f"lengths 1 to {top} enabled, eight nodes read on one path"]
+    if len(tries) > 1:
+        split = "+".join(str(count) for _, count in groups)
+        wildcard = " and the wildcard trie" if wildcard_depth else ""
+        stats.append(f"{split} node reads over positive lengths {len(depths)} to 1{wildcard}")
+    stats += retire_stats(timing, len(depths), (("random", sources), ("searched", slow)))
+    emit(out, name, tables, [rules], keys, extra=extra, stats=stats)
+
+
+def deep_latency_case(out, name, ktype, top, random_count=2000, slow_count=16,
+                      beam_width=1000):
+    """All eight nodes in one trie, under a length-1 source prefix."""
+    path_latency_case(out, name, ktype, top, (8,), 0, random_count, slow_count, beam_width)
+
+
+def multi_latency_case(out, name, ktype, top, random_count=2000, slow_count=16,
+                       beam_width=1000):
+    """Eight nodes over four source-prefix tries and the wildcard trie.
+
+    The reads split 2+2+1+1+2. Every change of trie costs the walk one more
+    cycle than a read within a trie, and the first trie waits only for the
+    length-4 probe, so the keys are searched for a late length-4 probe.
+    """
+    path_latency_case(out, name, ktype, top, (2, 2, 1, 1), 2, random_count, slow_count,
+                      beam_width)
+
+
+def case_latency_deep_ipv4_26(out):
+    deep_latency_case(out, "latency_deep_ipv4_26", kt.IPV4, 26)
+
+
+def case_latency_deep_ipv4_27(out):
+    deep_latency_case(out, "latency_deep_ipv4_27", kt.IPV4, 27)
+
+
+def case_latency_deep_ipv4_32(out):
+    deep_latency_case(out, "latency_deep_ipv4_32", kt.IPV4, 32)
+
+
+def case_latency_deep_ipv6_33(out):
+    deep_latency_case(out, "latency_deep_ipv6_33", kt.IPV6, 33)
+
+
+def case_latency_deep_ipv6_34(out):
+    deep_latency_case(out, "latency_deep_ipv6_34", kt.IPV6, 34)
+
+
+def case_latency_deep_ipv6_128(out):
+    deep_latency_case(out, "latency_deep_ipv6_128", kt.IPV6, 128, beam_width=100)
+
+
+def case_latency_multi_ipv4_25(out):
+    multi_latency_case(out, "latency_multi_ipv4_25", kt.IPV4, 25)
+
+
+def case_latency_multi_ipv4_26(out):
+    multi_latency_case(out, "latency_multi_ipv4_26", kt.IPV4, 26)
+
+
+def case_latency_multi_ipv4_32(out):
+    multi_latency_case(out, "latency_multi_ipv4_32", kt.IPV4, 32)
+
+
+def case_latency_multi_ipv6_29(out):
+    multi_latency_case(out, "latency_multi_ipv6_29", kt.IPV6, 29)
+
+
+def case_latency_multi_ipv6_30(out):
+    multi_latency_case(out, "latency_multi_ipv6_30", kt.IPV6, 30)
+
+
+def case_latency_multi_ipv6_128(out):
+    multi_latency_case(out, "latency_multi_ipv6_128", kt.IPV6, 128, beam_width=100)
 
 
 CASES = {
@@ -1288,6 +1493,18 @@ CASES = {
     "latency_ipv6_len49": case_latency_ipv6_len49,
     "latency_ipv6_len50": case_latency_ipv6_len50,
     "latency_ipv6_len128": case_latency_ipv6_len128,
+    "latency_deep_ipv4_26": case_latency_deep_ipv4_26,
+    "latency_deep_ipv4_27": case_latency_deep_ipv4_27,
+    "latency_deep_ipv4_32": case_latency_deep_ipv4_32,
+    "latency_deep_ipv6_33": case_latency_deep_ipv6_33,
+    "latency_deep_ipv6_34": case_latency_deep_ipv6_34,
+    "latency_deep_ipv6_128": case_latency_deep_ipv6_128,
+    "latency_multi_ipv4_25": case_latency_multi_ipv4_25,
+    "latency_multi_ipv4_26": case_latency_multi_ipv4_26,
+    "latency_multi_ipv4_32": case_latency_multi_ipv4_32,
+    "latency_multi_ipv6_29": case_latency_multi_ipv6_29,
+    "latency_multi_ipv6_30": case_latency_multi_ipv6_30,
+    "latency_multi_ipv6_128": case_latency_multi_ipv6_128,
 }
 
 

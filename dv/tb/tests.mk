@@ -7,6 +7,10 @@ TOP_TESTS := example13 ipv4_random_1k ipv6_random tables8_mix k1_collision false
   acl4k acl4k_len16 acl4k_len24 acl4k_len25 acl4k_len26 acl4k_len27 acl4k_len28 acl4k_len32 ipv6_2k \
   latency_ipv4_32 latency_ipv6_128 latency_acl4k latency_ipv6_2k \
   latency_ipv6_len49 latency_ipv6_len50 latency_ipv6_len128 \
+  latency_deep_ipv4_26 latency_deep_ipv4_27 latency_deep_ipv4_32 \
+  latency_deep_ipv6_33 latency_deep_ipv6_34 latency_deep_ipv6_128 \
+  latency_multi_ipv4_25 latency_multi_ipv4_26 latency_multi_ipv4_32 \
+  latency_multi_ipv6_29 latency_multi_ipv6_30 latency_multi_ipv6_128 \
   regs axi_split_write reset_mid_traffic backpressure_full bound_change
 
 # Cases named after their test
@@ -41,6 +45,18 @@ ARGS_latency_ipv6_2k := +axi_fast +perf=latency +figure=latency_ipv6_2k +target=
 ARGS_latency_ipv6_len49 := +axi_fast +perf=latency +figure=latency_ipv6_len49 +target=48
 ARGS_latency_ipv6_len50 := +axi_fast +perf=latency +figure=latency_ipv6_len50 +target=48
 ARGS_latency_ipv6_len128 := +axi_fast +perf=latency +figure=latency_ipv6_len128 +target=48
+ARGS_latency_deep_ipv4_26 := +axi_fast +perf=latency +figure=latency_deep_ipv4_26 +target=48
+ARGS_latency_deep_ipv4_27 := +axi_fast +perf=latency +figure=latency_deep_ipv4_27 +target=48
+ARGS_latency_deep_ipv4_32 := +axi_fast +perf=latency +figure=latency_deep_ipv4_32 +target=48
+ARGS_latency_deep_ipv6_33 := +axi_fast +perf=latency +figure=latency_deep_ipv6_33 +target=48
+ARGS_latency_deep_ipv6_34 := +axi_fast +perf=latency +figure=latency_deep_ipv6_34 +target=48
+ARGS_latency_deep_ipv6_128 := +axi_fast +perf=latency +figure=latency_deep_ipv6_128 +target=48
+ARGS_latency_multi_ipv4_25 := +axi_fast +perf=latency +figure=latency_multi_ipv4_25 +target=48
+ARGS_latency_multi_ipv4_26 := +axi_fast +perf=latency +figure=latency_multi_ipv4_26 +target=48
+ARGS_latency_multi_ipv4_32 := +axi_fast +perf=latency +figure=latency_multi_ipv4_32 +target=48
+ARGS_latency_multi_ipv6_29 := +axi_fast +perf=latency +figure=latency_multi_ipv6_29 +target=48
+ARGS_latency_multi_ipv6_30 := +axi_fast +perf=latency +figure=latency_multi_ipv6_30 +target=48
+ARGS_latency_multi_ipv6_128 := +axi_fast +perf=latency +figure=latency_multi_ipv6_128 +target=48
 ARGS_full_update := +axi_fast
 ARGS_update_node_publish_v4 := +key_stall=0 +publish_in_flight=16
 ARGS_update_node_publish_v6 := +key_stall=0 +publish_in_flight=16
