@@ -1,7 +1,7 @@
 Design review
 =============
 
-The classifier's plan was reviewed twice before its RTL was written, each time by reviewers who had only the requirements and the plan. Each finding below was shown with a concrete failing case. The table gives the fix that is in the design and the test or run that covers it. Test names are those of ``make test`` and the top-level test list in the verification plan.
+The classifier's plan was reviewed twice before its RTL was written, each time by reviewers who had only the requirements and the plan. Each finding below was shown with a concrete failing case. The change of the walk's dependent read loop from three cycles to two (DR22) was reviewed in the same way, from the requirements and the changed plan alone, and showed no fault. Its one open point, the path from a verdict through the scheduler to the node RAM address in one cycle, is timed by ``make synth`` and by the layout of kac_walk. The table gives the fix that is in the design and the test or run that covers it. Test names are those of ``make test`` and the top-level test list in the verification plan.
 
 .. list-table::
    :header-rows: 1
@@ -35,17 +35,17 @@ The classifier's plan was reviewed twice before its RTL was written, each time b
    * - DR5
      - With 32 IPv4 lengths enabled and the only positive in the last probe group, four-cycle reads and per-group filter completion gave 51 to 58 cycles of latency
      - High
-     - Three-cycle dependent read loop, probes resolved per filter half and retired in order from a 16-probe window, positives passed on one at a time
+     - A shorter dependent read loop (two cycles since DR22), probes resolved per filter half and retired in order from a 16-probe window, positives passed on one at a time
      - ``latency_ipv4_32``
    * - DR6
      - IPv6 with 128 lengths enabled and the only positive at a short length needs 32 cycles of hashing before that probe, about 69 cycles in all
      - Medium
-     - None within the four CRC units and the four filter banks per half that the requirements fix. The figures are measured and listed: 101 cycles at 128 lengths on a searched source address, and more than 48 from 50 lengths on
+     - None within the four CRC units and the four filter banks per half that the requirements fix. The figures are measured and listed for lookups of one node read: 101 cycles at 128 lengths on a searched source address, and more than 48 from 50 lengths on. DR22 gives those of eight reads
      - ``latency_ipv6_128``, ``latency_ipv6_len49``, ``latency_ipv6_len50``, ``latency_ipv6_len128``
    * - DR7
      - Results were returned from the contexts, so a finished lookup held its context until every older one had returned, and 16 contexts crossed 8.6 cycles per lookup at about nine reads per lookup
      - High
-     - Contexts are freed at completion and results wait in 32 result slots. Three-cycle read loop
+     - Contexts are freed at completion and results wait in 32 result slots. Two-cycle read loop (DR22)
      - ``acl4k``
    * - DR8
      - Two-group filter windows with joint grants delivered about 2.35 probes per cycle, too few for IPv4 sets with more than 20 source lengths
@@ -132,6 +132,11 @@ Two faults of the plan showed up only when the RTL was measured, and their fixes
      - Medium
      - None. The target is met up to 24 enabled lengths and missed from 25, where the filter sustains about 3.0 probes per cycle on the generated set. The misses are listed as known issues
      - ``acl4k_len24`` to ``acl4k_len28``, ``acl4k_len32``
+   * - DR22
+     - A lookup that makes eight node reads in one trie after its only positive, at length 1, took 59 cycles with 32 IPv4 lengths enabled and more than 48 from 18 IPv4 and 23 IPv6 lengths on searched source addresses, because each dependent read took three cycles. DR5 and DR6 had been measured on lookups of one node read
+     - High
+     - A context whose verdict goes on within its trie bids for its next read in the verdict cycle, so a dependent read takes two cycles. The rest of the miss comes from the filter replays of DR6 and from one cycle for each change of trie, and is listed. By an exhaustive search of the filter's timing, a lookup with at most four positive lengths and eight node reads can exceed 48 cycles from 26 IPv4 and 30 IPv6 lengths, and on searched source addresses it takes 53 cycles at 32 IPv4 lengths and 119 at 128 IPv6 lengths
+     - ``latency_deep_ipv4_26`` to ``latency_deep_ipv6_128``, ``latency_multi_ipv4_25`` to ``latency_multi_ipv6_128``
 
 LPM engine
 ----------

@@ -1,6 +1,6 @@
 # Kerry-ACL
 
-Kerry-ACL holds three blocks for one 25 Gb/s port, written in SystemVerilog: the packet classifier `kac_top`, first released as 1.0, its companion, the IPv6 longest-prefix-match engine `kac_lpm_top` (see [LPM engine](#lpm-engine)), released with it as 1.1, and the exact-match flow table `kac_flow_top` (see [Flow table](#flow-table)), added in release 1.2. This is release 1.2. The classifier is unchanged from 1.0 apart from its `VERSION` register and the AXI4-Lite slave that it shares with the other two blocks, and the LPM engine is unchanged from 1.1 apart from its `VERSION` register and the select of its node memory's address, which a reset no longer moves during a commit's write.
+Kerry-ACL holds three blocks for one 25 Gb/s port, written in SystemVerilog: the packet classifier `kac_top`, first released as 1.0, its companion, the IPv6 longest-prefix-match engine `kac_lpm_top` (see [LPM engine](#lpm-engine)), released with it as 1.1, and the exact-match flow table `kac_flow_top` (see [Flow table](#flow-table)), added in release 1.2. This is release 1.2. The classifier differs from 1.0 in its `VERSION` register, the AXI4-Lite slave that it shares with the other two blocks, and its walk unit, which issues a dependent node read in the cycle of the verdict on the previous one, two cycles a read instead of three. The LPM engine is unchanged from 1.1 apart from its `VERSION` register and the select of its node memory's address, which a reset no longer moves during a commit's write.
 
 The classifier is an algorithmic five-tuple packet classifier. It holds up to 4,096 IPv4 rules or 2,048 IPv6 rules, in any mix across eight run-time tables, and returns for each key the highest-priority matching rule with its 16-bit action. It uses no TCAM. An all-length Bloom filter holds every distinct source prefix, and each positive filter probe leads through a root table to a rule-priority trie built on destination prefixes, whose every node holds a complete rule.
 
@@ -77,32 +77,36 @@ which runs `make lint`, `make test`, `make elab`, `make coverage`, `make formal`
 
 ## Measured results
 
-Each figure below was measured by the make target named beside it, on the full-size design (2,096 node words per bank) unless it says otherwise. Targets are those of the requirements. The synthesis figures are those of the release 1.2 RTL. Against the last run on 1.1, which differed only in the `VERSION` constants, the register units' counts moved by up to 400 cells, and the flow table's update engine by 231 with no change to its RTL.
+Each figure below was measured by the make target named beside it, on the full-size design (2,096 node words per bank) unless it says otherwise. Targets are those of the requirements. The synthesis figures are those of the current RTL.
 
 | Figure | Target | Measured | Make target |
 |---|---|---|---|
-| IPv4 throughput, 4,096-rule ACL-style set (12 enabled source lengths), 20,000 lookups, half matching, no back-pressure | at most 8.6 cycles per lookup | 6.03 | `make test` (`acl4k`) |
-| The same set size with 16 and 24 enabled source lengths | at most 8.6 | 6.17, 7.86 | `make test` (`acl4k_len16`, `acl4k_len24`) |
-| The same set size with 25, 26, 27, 28 and 32 enabled source lengths | at most 8.6 | **8.62, 8.63, 8.98, 9.19, 10.64** | `make test` (`acl4k_len25` to `acl4k_len28`, `acl4k_len32`) |
+| IPv4 throughput, 4,096-rule ACL-style set (12 enabled source lengths), 20,000 lookups, half matching, no back-pressure | at most 8.6 cycles per lookup | 6.01 | `make test` (`acl4k`) |
+| The same set size with 16 and 24 enabled source lengths | at most 8.6 | 6.14, 7.86 | `make test` (`acl4k_len16`, `acl4k_len24`) |
+| The same set size with 25, 26, 27, 28 and 32 enabled source lengths | at most 8.6 | **8.62, 8.63, 8.98, 9.19, 10.61** | `make test` (`acl4k_len25` to `acl4k_len28`, `acl4k_len32`) |
 | IPv6 throughput, 2,048 rules, 20,000 lookups | at most 17.2 cycles per lookup | 5.79 | `make test` (`ipv6_2k`) |
-| Idle latency over every qualifying key of the generated sets (at most four positive lengths and eight node reads), each key alone | at most 48 cycles | worst 43, mean 25.8 (10,203 IPv4 keys); worst 41, mean 27.5 (17,059 IPv6 keys) | `make test` (`latency_acl4k`, `latency_ipv6_2k`) |
-| Idle latency, IPv4 with all 32 lengths enabled and the only positive in the last probe group | at most 48 cycles | 29 | `make test` (`latency_ipv4_32`) |
-| Idle latency, IPv6 with 128 lengths enabled and the only positive at length 3 | at most 48 cycles | **59** | `make test` (`latency_ipv6_128`) |
-| Idle latency, IPv6, one rule at length 1 with lengths 1 to 49 enabled, 2,000 random and 16 searched source addresses | at most 48 cycles | 48 | `make test` (`latency_ipv6_len49`) |
+| Idle latency over every qualifying key of the generated sets (at most four positive lengths and eight node reads), each key alone | at most 48 cycles | worst 36, mean 22.5 (10,203 IPv4 keys); worst 34, mean 23.7 (17,059 IPv6 keys) | `make test` (`latency_acl4k`, `latency_ipv6_2k`) |
+| Idle latency, IPv4 with all 32 lengths enabled and the only positive in the last probe group, lookups of one node read | at most 48 cycles | 29 | `make test` (`latency_ipv4_32`) |
+| Idle latency, IPv6 with 128 lengths enabled and the only positive at length 3, lookups of one node read | at most 48 cycles | **59** | `make test` (`latency_ipv6_128`) |
+| Idle latency, IPv6, one rule at length 1 with lengths 1 to 49 enabled, 2,000 random and 16 searched source addresses, one node read | at most 48 cycles | 48 | `make test` (`latency_ipv6_len49`) |
 | Idle latency, the same with lengths 1 to 50 enabled | at most 48 cycles | **49** | `make test` (`latency_ipv6_len50`) |
-| Idle latency, IPv6, one rule at length 3 with all 128 lengths enabled, 2,000 random and 16 searched source addresses | at most 48 cycles | **101** (50 to 70 on the random addresses) | `make test` (`latency_ipv6_len128`) |
-| Standard cells outside macros, full size | fewer than 50,000 | 47,854 | `make synth` |
-| Setup slack at the slow corner (WC), 320 MHz, synthesized netlist with ideal clocks | not negative | +303 ps worst | `make synth` |
+| Idle latency, IPv6, one rule at length 3 with all 128 lengths enabled, 2,000 random and 16 searched source addresses, one node read | at most 48 cycles | **101** (50 to 70 on the random addresses) | `make test` (`latency_ipv6_len128`) |
+| Idle latency, eight node reads in one trie after the only positive, at length 1, IPv4 lengths 1 to 26, 1 to 27 and 1 to 32 enabled, 2,000 random and 16 searched source addresses | at most 48 cycles | 48, **49**, **52** (up to 46 on the random addresses at 32) | `make test` (`latency_deep_ipv4_26`, `latency_deep_ipv4_27`, `latency_deep_ipv4_32`) |
+| The same on IPv6 with lengths 1 to 33, 1 to 34 and 1 to 128 | at most 48 cycles | 48, **49**, **117** (64 to 86 on the random addresses at 128) | `make test` (`latency_deep_ipv6_33`, `latency_deep_ipv6_34`, `latency_deep_ipv6_128`) |
+| Idle latency, eight node reads over positive lengths 4 to 1 (2, 2, 1 and 1 reads) and the wildcard trie (2 reads), IPv4 lengths 1 to 25, 1 to 26 and 1 to 32 enabled, 2,000 random and 16 searched source addresses | at most 48 cycles | 48, **49**, **53** (up to 50 on the random addresses at 32) | `make test` (`latency_multi_ipv4_25`, `latency_multi_ipv4_26`, `latency_multi_ipv4_32`) |
+| The same on IPv6 with lengths 1 to 29, 1 to 30 and 1 to 128 | at most 48 cycles | 48, **49**, **119** (67 to 88 on the random addresses at 128) | `make test` (`latency_multi_ipv6_29`, `latency_multi_ipv6_30`, `latency_multi_ipv6_128`) |
+| Standard cells outside macros, full size | fewer than 50,000 | 48,189 | `make synth` |
+| Setup slack at the slow corner (WC), 320 MHz, synthesized netlist with ideal clocks | not negative | +120 ps worst | `make synth` |
 | Layout of each unit at 320 MHz, node memory reduced to 512 words: routing, DRC, setup and hold at WC and BC | every net routed, no DRC violation, no negative slack | 8 of 8 units clean, all by `make pnr`: kac_walk, kac_hash, kac_match and kac_rob on the 1.1 RTL, and kac_reg, kac_bloom, kac_keyq and kac_root on the 1.2 RTL | `make pnr` |
 | Gate-level run of `example13` on the synthesized netlist, and control outputs known after reset from unknown state | pass | both pass on the full-size netlist | `make gate-test`, `make gate-reset` |
 | SRAM bits per IPv4 rule at 4,096 rules (filter, root table and nodes, words times width) | at most 260 | 259.25 | array sizes of `rtl/kac_pkg.sv` |
-| Tests of the three blocks | all pass, and every figure meets its target | 127 passed, 8 failed, the 8 being the classifier's missed targets, all listed as known issues (6 unit testbenches, 47 classifier, 37 LPM engine and 45 flow table top-level tests) | `make test` |
+| Tests of the three blocks | all pass, and every figure meets its target | 131 passed, 16 failed, the 16 being the classifier's missed targets, all listed as known issues (6 unit testbenches, 59 classifier, 37 LPM engine and 45 flow table top-level tests) | `make test` |
 | Line and branch coverage per unit | at least 90% | 96.8% to 100% lines, 99.2% to 100% branches | `make coverage` |
-| Cover points of the test plan | every point hit | 50 of 50 in five groups | `make coverage` |
+| Cover points of the test plan | every point hit | 52 of 52 in five groups | `make coverage` |
 | Proofs | proved | kac_rob and kac_walk proved by k-induction at reduced sizes (kac_rob 8 result slots, kac_walk 4 pool entries, 4 node words per bank and 3 contexts), and all 15 cover statements reached | `make formal` |
 | Mutants | every mutant killed or proved equivalent, at most two waived | 28 killed, 2 proved equivalent by eqy (M21, M30), none waived (rows M01 to M32 without M18, whose line moved into the shared AXI4-Lite slave, and M27, whose line was removed) | `make mutants` |
 
-Cells per unit from `make synth` on the current RTL: kac_walk 15,402, kac_hash 10,050, kac_match 7,525, kac_bloom 5,237, kac_reg 4,730 (with kac_axil_slave), kac_root 2,661, kac_keyq 1,335, kac_rob 913. At release 1.0 the same target gave 48,678 cells and +212 ps. Since then kac_reg takes its host-port handshakes from the shared AXI4-Lite slave and returns the release version, and the counts of the other units moved by up to 233 cells with no change to their RTL. The macros are 14 fakeram7_2048x39, 2 fakeram7_64x256, 8 fakeram_32x46 and 19 fakeregfile_32x46. The key store, the trie-queue pool and the result slots use the register files. Every RAM and register-file macro must hold its read data while it is disabled and leave them unchanged on a write, as the models in `syn/models` do. `make gate-test` and `make gate-reset` need the netlist of `make synth` (about 3 minutes) and then take about 4 minutes.
+Cells per unit from `make synth` on the current RTL: kac_walk 15,663, kac_hash 10,050, kac_match 7,599, kac_bloom 5,237, kac_reg 4,730 (with kac_axil_slave), kac_root 2,661, kac_keyq 1,335, kac_rob 913. At release 1.0 the same target gave 48,678 cells and +212 ps. Since then kac_reg takes its host-port handshakes from the shared AXI4-Lite slave and returns the release version, kac_walk bids for a dependent read in the verdict cycle, and the counts of the other units moved by up to 233 cells with no change to their RTL. The worst synthesized path runs from the key queue's free list through the allocation strobe into the trie-queue pool. The macros are 14 fakeram7_2048x39, 2 fakeram7_64x256, 8 fakeram_32x46 and 19 fakeregfile_32x46. The key store, the trie-queue pool and the result slots use the register files. Every RAM and register-file macro must hold its read data while it is disabled and leave them unchanged on a write, as the models in `syn/models` do. `make gate-test` and `make gate-reset` need the netlist of `make synth` (about 3 minutes) and then take about 4 minutes.
 
 Verilator counts coverage per statement block, so its line figures are coarser than a count of source lines. Two statement blocks of kac_reg and one branch of kac_walk are not covered, and in the LPM engine one branch each of kac_lpm_ctx and kac_lpm_walk.
 
@@ -231,8 +235,8 @@ Cells per unit from `make synth-flow`: kac_flow_upd 23,415, kac_flow_match 9,212
 
 Each line is a missed target, a check not yet run, or a weakness that is known. The failing tests are listed in `dv/known_issues.txt`.
 
-- IPv4 throughput misses 8.6 cycles per lookup from 25 enabled source lengths on: 8.62 at 25, 8.63 at 26, 8.98 at 27, 9.19 at 28 and 10.64 at 32 (`make test`, `acl4k_len25` to `acl4k_len28`, `acl4k_len32`). The largest count that meets it is 24 lengths, at 7.86 (`acl4k_len24`). The filter window retires about 3.0 probes per cycle on these sets and every lookup probes every enabled length. The window was restructured twice for this figure.
-- The idle-latency target of 48 cycles is not met on IPv6 tables with many enabled source lengths. The hash unit sends four lengths a cycle from its four CRC units, and each of the four filter banks of a half reads for one probe a cycle, so probes whose banks collide are replayed, as the requirements specify. The RTL was not changed for this figure. A key whose only positive is at the shortest of N enabled lengths takes from ceil(N/4) + 12 cycles, with no bank conflict, up to N + 12 cycles, when every probe waits for its bank, and which it takes depends on its source address. The 12 cycles are measured, not derived: on about 300,000 simulated keys from 40 to 128 lengths the latency was exactly 12 cycles more than a cycle model of the filter window gives for the positive probe, and that model never exceeds N + 12. By this bound no key takes more than 48 cycles below 37 enabled lengths, which is not proved. Source addresses found by a search over the filter banks take more than 48 cycles from 50 lengths on (49 cycles, `latency_ipv6_len50`), and none found at 49 lengths does (48 cycles, `latency_ipv6_len49`), so the smallest count at which a key can exceed 48 cycles lies between 37 and 50. Random source addresses exceed 48 cycles rarely below 64 lengths: none of 20,000 at 56, 58 and 60 lengths, and 2 of 20,000 at 62. With all 128 lengths enabled and the positive at length 3, a searched address takes 101 cycles (`latency_ipv6_len128`), 20,000 random addresses took 49 to 73 cycles in a run outside `make test`, and the 16 keys of `latency_ipv6_128` take up to 59. With no bank conflict that lookup would take 44 cycles. On the generated IPv6 set the worst qualifying key takes 41 cycles (`latency_ipv6_2k`).
+- IPv4 throughput misses 8.6 cycles per lookup from 25 enabled source lengths on: 8.62 at 25, 8.63 at 26, 8.98 at 27, 9.19 at 28 and 10.61 at 32 (`make test`, `acl4k_len25` to `acl4k_len28`, `acl4k_len32`). The largest count that meets it is 24 lengths, at 7.86 (`acl4k_len24`). The filter window retires about 3.0 probes per cycle on these sets and every lookup probes every enabled length. The window was restructured twice for this figure.
+- The idle-latency target of 48 cycles is missed from 26 enabled source lengths on IPv4 tables and from 30 on IPv6 tables. The hash unit sends four lengths a cycle from its four CRC units, and each of the four filter banks of a half reads for one probe a cycle, so probes whose banks collide are replayed, as the requirements specify. A lookup's first trie starts when the filter retires the probe of its longest positive length. At N enabled lengths that takes from about N/4 cycles, with no bank conflict, up to N cycles, when every probe waits for its bank, and which it takes depends on the source address. On every key of the latency tests the result then followed that retirement by exactly 12 cycles for one node read, plus two cycles for each further node read and one for each further trie, the wildcard trie included. These offsets are measured, not derived. Under them, and a cycle model of the filter window that matched every simulated key, a search of every source address at each length count finds the smallest counts at which a lookup with at most four positive lengths and eight node reads can exceed 48 cycles. They are 26 IPv4 lengths and 30 IPv6 lengths. The table ID moves every probe to another bank by the same offset, so the counts hold for every table. The slowest such lookup has positives at lengths 4 to 1 and its eight reads spread over their tries and the wildcard trie. It takes 48 cycles at 25 IPv4 and 29 IPv6 lengths and 49 at 26 and 30 (`latency_multi_ipv4_25`, `latency_multi_ipv4_26`, `latency_multi_ipv6_29`, `latency_multi_ipv6_30`). With all lengths enabled it takes 53 cycles at 32 IPv4 lengths and 119 at 128 IPv6 lengths on searched source addresses (`latency_multi_ipv4_32`, `latency_multi_ipv6_128`), and up to 50 and 88 cycles on 2,000 random ones. Eight reads in one trie under a single positive at length 1 exceed 48 cycles from 27 IPv4 and 34 IPv6 lengths on, and take 52 and 117 cycles with all lengths enabled (`latency_deep_ipv4_27`, `latency_deep_ipv4_32`, `latency_deep_ipv6_34`, `latency_deep_ipv6_128`). Lookups of one node read exceed 48 cycles only on IPv6, from a count between 37 and 50 (49 cycles at 50 lengths on a searched address in `latency_ipv6_len50`, and none at 49 in `latency_ipv6_len49`), and take 101 cycles at 128 lengths (`latency_ipv6_len128`). A dependent node read takes two cycles, because the node word is compared before the next pointer is chosen. With all 128 IPv6 lengths the miss would remain even at one cycle a read, because the filter alone takes 32 cycles with no bank conflict.
 - The SRAM bits per rule meet the target by array size, but the ASAP7 fakeram macros come in fixed shapes, so the macros that `make synth` places hold 283.9 bits per rule.
 - kac_walk meets setup at the slow corner by 9.4 ps after layout, the smallest margin of the eight units.
 - `make pnr` has not been run from start to end as one target since release 1.0. Its first run, two units at a time on four cores, had finished none after two hours and was stopped. Every classifier unit has since been laid out clean by runs limited to some units (see Layout), and the LPM engine and the flow table have no finished layout (see below). A run of the whole list would take well over the four hours that its units took in those runs.
