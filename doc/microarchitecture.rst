@@ -139,7 +139,7 @@ Each dependent node read takes two cycles:
 1. Issue. The scheduler picks, per bank, the oldest ready context that needs that bank, and drives the RAM address. An IPv6 context needs both banks and is served only when it is the oldest ready context. A commit write to a bank takes that bank in its cycle.
 2. Read and compare. The RAM data is out, ``lane_req`` names the context, and ``kac_match`` compares the word with the key and registers its verdict.
 
-In the cycle after the compare, the walk takes ``lane_resp`` and sets the next pointer: the next list word, the saved child, or the end of the trie. A context whose verdict goes on within the trie bids for its next read in that same cycle, with the bank of the new pointer, and the scheduler weighs it with the contexts that were already ready. When it loses its bank, it waits in the ready state like any other context. The compare of that read sees the best match after the previous word, because ``kac_match`` updates the best in the verdict cycle. When the trie ends, the next trie of the context is popped and its threshold is compared with ``lane_resp.best`` in the verdict cycle, and its first read issues in the following cycle. A lookup that makes eight node reads in one trie, with no bank conflict, therefore spends 16 cycles in the walk from its first issue to its last verdict.
+In the verdict cycle, the one after the compare, the walk takes ``lane_resp`` and sets the next pointer: the next list word, the saved child, or the end of the trie. A context whose verdict goes on within the trie bids for its next read in that same cycle, with the bank of the new pointer, and the scheduler weighs it with the contexts that were already ready. When it loses its bank, it waits in the ready state like any other context. The compare of that read sees the best match after the previous word, because ``kac_match`` updates the best in the verdict cycle. When the trie ends, the next trie of the context is popped and its threshold is compared with ``lane_resp.best`` in the verdict cycle, and its first read issues in the following cycle. A lookup that makes eight node reads in one trie, with no bank conflict, therefore spends 16 cycles in the walk from its first issue to its last verdict.
 
 Before each read the count is compared with the bound latched at admission, and a context whose count is not below it stops with the overrun flag. A parity error from a lane stops the context with the parity flag. A parity abort from the root unit is queued behind the tries that came before it, so the first error in search order is the one reported. A stopped context discards its queued tries and those that still arrive, and completes when its front end is done and its queue is drained. When a context's queue is empty and its front end is done, its table's ``WILDCARD`` register is loaded into the head register as one more queue entry. Its threshold is compared with the best when it starts, like any other trie, and it is searched when it is valid, its key type equals the context's and its threshold beats the best. Otherwise the lookup completes. Completions are taken one per cycle, and each frees its context at once.
 

@@ -97,7 +97,7 @@ Each figure below was measured by the make target named beside it, on the full-s
 | The same on IPv6 with lengths 1 to 29, 1 to 30 and 1 to 128 | at most 48 cycles | 48, **49**, **119** (67 to 88 on the random addresses at 128) | `make test` (`latency_multi_ipv6_29`, `latency_multi_ipv6_30`, `latency_multi_ipv6_128`) |
 | Standard cells outside macros, full size | fewer than 50,000 | 48,189 | `make synth` |
 | Setup slack at the slow corner (WC), 320 MHz, synthesized netlist with ideal clocks | not negative | +120 ps worst | `make synth` |
-| Layout of each unit at 320 MHz, node memory reduced to 512 words: routing, DRC, setup and hold at WC and BC | every net routed, no DRC violation, no negative slack | 8 of 8 units clean, all by `make pnr`: kac_walk, kac_hash, kac_match and kac_rob on the 1.1 RTL, and kac_reg, kac_bloom, kac_keyq and kac_root on the 1.2 RTL | `make pnr` |
+| Layout of each unit at 320 MHz, node memory reduced to 512 words: routing, DRC, setup and hold at WC and BC | every net routed, no DRC violation, no negative slack | 8 of 8 units clean, all by `make pnr`: kac_hash, kac_match and kac_rob on the 1.1 RTL, which they keep, and kac_walk, kac_reg, kac_bloom, kac_keyq and kac_root on the 1.2 RTL | `make pnr` |
 | Gate-level run of `example13` on the synthesized netlist, and control outputs known after reset from unknown state | pass | both pass on the full-size netlist | `make gate-test`, `make gate-reset` |
 | SRAM bits per IPv4 rule at 4,096 rules (filter, root table and nodes, words times width) | at most 260 | 259.25 | array sizes of `rtl/kac_pkg.sv` |
 | Tests of the three blocks | all pass, and every figure meets its target | 131 passed, 16 failed, the 16 being the classifier's missed targets, all listed as known issues (6 unit testbenches, 59 classifier, 37 LPM engine and 45 flow table top-level tests) | `make test` |
@@ -121,13 +121,13 @@ Verilator counts coverage per statement block, so its line figures are coarser t
 | kac_hash | 10,965 | 1,374.3 | 0 | 451.1 / 0 | 11.3 / 0 | 1598.4 / 0 | 14.2 / 0 | 0 | 0 | `make pnr`, 1.1 |
 | kac_bloom | 7,437 | 1,473.9 | 8 | 1375.6 / 0 | 20.7 / 0 | 1650.0 / 0 | 17.9 / 0 | 0 | 0 | `make pnr`, 1.2 |
 | kac_root | 5,443 | 7,483.8 | 2 | 1731.8 / 0 | 120.3 / 0 | 2116.8 / 0 | 47.2 / 0 | 0 | 0 | `make pnr`, 1.2 |
-| kac_walk | 27,697 | 9,158.1 | 6 | 9.4 / 0 | 21.9 / 0 | 1024.9 / 0 | 7.7 / 0 | 0 | 0 | `make pnr`, 1.1 |
+| kac_walk | 26,968 | 9,129.3 | 6 | 3.2 / 0 | 32.9 / 0 | 1025.5 / 0 | 12.6 / 0 | 0 | 0 | `make pnr`, 1.2 |
 | kac_match | 9,471 | 1,172.6 | 0 | 1491.1 / 0 | 11.7 / 0 | 2037.0 / 0 | 14.1 / 0 | 0 | 0 | `make pnr`, 1.1 |
 | kac_rob | 1,727 | 402.6 | 2 | 1565.9 / 0 | 11.1 / 0 | 1735.5 / 0 | 0.01 / 0 | 0 | 0 | `make pnr` (second run), 1.1 |
 
 Slack is worst / total in ps. Cells exclude fillers and tap cells. The cell counts are well above those of `make synth` because timing repair adds hold buffers at the unit inputs (kac_keyq goes from 1,335 cells in `make synth` to 7,525).
 
-Every row comes from `make pnr`, in runs limited to some of its units with `PNR_UNITS`. On the release 1.1 RTL a run of the whole list, two units at a time with four cores each, laid out kac_walk, kac_hash and kac_match in about four hours, kac_walk alone taking 3 hours 48 minutes, most of them in detailed routing, and a second run laid out kac_rob. On the release 1.2 RTL `make pnr PNR_UNITS="kac_reg kac_bloom kac_keyq kac_root" PNR_JOBS=2 NUM_CORES=4` laid out the other four, two at a time with two cores each beside the flow table's layouts: kac_keyq in 39 minutes, kac_root in 40, kac_bloom in 74 and kac_reg in 2 hours 49 minutes, 2 hours 40 of them in detailed routing. kac_bloom, kac_keyq and kac_root have the RTL of release 1.0 and gave exactly the figures of their 1.0 layouts. kac_reg now holds the shared AXI4-Lite slave and the release 1.2 version.
+Every row comes from `make pnr`, in runs limited to some of its units with `PNR_UNITS`. On the release 1.1 RTL a run of the whole list, two units at a time with four cores each, laid out kac_hash and kac_match, and a second run laid out kac_rob. On the current RTL `make pnr PNR_UNITS=kac_walk PNR_JOBS=1 NUM_CORES=5` laid out kac_walk alone in 71 minutes, with no other layout on the machine. On the release 1.2 RTL `make pnr PNR_UNITS="kac_reg kac_bloom kac_keyq kac_root" PNR_JOBS=2 NUM_CORES=4` laid out the other four, two at a time with two cores each beside the flow table's layouts: kac_keyq in 39 minutes, kac_root in 40, kac_bloom in 74 and kac_reg in 2 hours 49 minutes, 2 hours 40 of them in detailed routing. kac_bloom, kac_keyq and kac_root have the RTL of release 1.0 and gave exactly the figures of their 1.0 layouts. kac_reg now holds the shared AXI4-Lite slave and the release 1.2 version.
 
 kac_walk took four layouts at release 1.0. At 40% core utilization global routing was still iterating after 85 minutes and was stopped. At 30% it ended with 5,756 overflowing edges, in a 20 um strip along the left edge of the core where the pin placer had put 1,058 of the unit's 2,600 ports beside a node RAM and two register files. With the pins at least four tracks apart the ports spread over the four sides and the overflow fell to 268 edges. The fourth layout added a 10 um macro halo and routed clean. Those settings are the kac_walk floorplan in `syn/config.mk`.
 
@@ -238,7 +238,7 @@ Each line is a missed target, a check not yet run, or a weakness that is known. 
 - IPv4 throughput misses 8.6 cycles per lookup from 25 enabled source lengths on: 8.62 at 25, 8.63 at 26, 8.98 at 27, 9.19 at 28 and 10.61 at 32 (`make test`, `acl4k_len25` to `acl4k_len28`, `acl4k_len32`). The largest count that meets it is 24 lengths, at 7.86 (`acl4k_len24`). The filter window retires about 3.0 probes per cycle on these sets and every lookup probes every enabled length. The window was restructured twice for this figure.
 - The idle-latency target of 48 cycles is missed from 26 enabled source lengths on IPv4 tables and from 30 on IPv6 tables. The hash unit sends four lengths a cycle from its four CRC units, and each of the four filter banks of a half reads for one probe a cycle, so probes whose banks collide are replayed, as the requirements specify. A lookup's first trie starts when the filter retires the probe of its longest positive length. At N enabled lengths that takes from about N/4 cycles, with no bank conflict, up to N cycles, when every probe waits for its bank, and which it takes depends on the source address. On every key of the latency tests the result then followed that retirement by exactly 12 cycles for one node read, plus two cycles for each further node read and one for each further trie, the wildcard trie included. These offsets are measured, not derived. Under them, and a cycle model of the filter window that matched every simulated key, a search of every source address at each length count finds the smallest counts at which a lookup with at most four positive lengths and eight node reads can exceed 48 cycles. They are 26 IPv4 lengths and 30 IPv6 lengths. The table ID moves every probe to another bank by the same offset, so the counts hold for every table. The slowest such lookup has positives at lengths 4 to 1 and its eight reads spread over their tries and the wildcard trie. It takes 48 cycles at 25 IPv4 and 29 IPv6 lengths and 49 at 26 and 30 (`latency_multi_ipv4_25`, `latency_multi_ipv4_26`, `latency_multi_ipv6_29`, `latency_multi_ipv6_30`). With all lengths enabled it takes 53 cycles at 32 IPv4 lengths and 119 at 128 IPv6 lengths on searched source addresses (`latency_multi_ipv4_32`, `latency_multi_ipv6_128`), and up to 50 and 88 cycles on 2,000 random ones. Eight reads in one trie under a single positive at length 1 exceed 48 cycles from 27 IPv4 and 34 IPv6 lengths on, and take 52 and 117 cycles with all lengths enabled (`latency_deep_ipv4_27`, `latency_deep_ipv4_32`, `latency_deep_ipv6_34`, `latency_deep_ipv6_128`). Lookups of one node read exceed 48 cycles only on IPv6, from a count between 37 and 50 (49 cycles at 50 lengths on a searched address in `latency_ipv6_len50`, and none at 49 in `latency_ipv6_len49`), and take 101 cycles at 128 lengths (`latency_ipv6_len128`). A dependent node read takes two cycles, because the node word is compared before the next pointer is chosen. With all 128 IPv6 lengths the miss would remain even at one cycle a read, because the filter alone takes 32 cycles with no bank conflict.
 - The SRAM bits per rule meet the target by array size, but the ASAP7 fakeram macros come in fixed shapes, so the macros that `make synth` places hold 283.9 bits per rule.
-- kac_walk meets setup at the slow corner by 9.4 ps after layout, the smallest margin of the eight units.
+- kac_walk meets setup at the slow corner by 3.2 ps after layout, the smallest margin of the eight units. The path runs from the trie input through the hold buffers that its minimum input delay needs into the head registers of the trie-queue pool.
 - `make pnr` has not been run from start to end as one target since release 1.0. Its first run, two units at a time on four cores, had finished none after two hours and was stopped. Every classifier unit has since been laid out clean by runs limited to some units (see Layout), and the LPM engine and the flow table have no finished layout (see below). A run of the whole list would take well over the four hours that its units took in those runs.
 - The layout is run unit by unit at reduced node memory, not on the whole block. The paths between units are timed only against the port delays of the SDC, and the hold buffers at unit inputs are sized for a port with no clock tree ahead of it.
 - The proofs run at reduced sizes. At 32 result slots the kac_rob induction did not finish in 25 minutes, and kac_walk at 8 pool entries and 4 contexts did not finish in 25 minutes. Neither proof covers liveness, which is shown by the cover traces and by simulation.
