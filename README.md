@@ -236,7 +236,7 @@ Cells per unit from `make synth-flow`: kac_flow_upd 23,415, kac_flow_match 9,212
 Each line is a missed target, a check not yet run, or a weakness that is known. The failing tests are listed in `dv/known_issues.txt`.
 
 - IPv4 throughput misses 8.6 cycles per lookup from 25 enabled source lengths on: 8.62 at 25, 8.63 at 26, 8.98 at 27, 9.19 at 28 and 10.61 at 32 (`make test`, `acl4k_len25` to `acl4k_len28`, `acl4k_len32`). The largest count that meets it is 24 lengths, at 7.86 (`acl4k_len24`). The filter window retires about 3.0 probes per cycle on these sets and every lookup probes every enabled length. The window was restructured twice for this figure.
-- The idle-latency target of 48 cycles is missed from 26 enabled source lengths on IPv4 tables and from 30 on IPv6 tables. The hash unit sends four lengths a cycle from its four CRC units, and each of the four filter banks of a half reads for one probe a cycle, so probes whose banks collide are replayed, as the requirements specify. A lookup's first trie starts when the filter retires the probe of its longest positive length. At N enabled lengths that takes from about N/4 cycles, with no bank conflict, up to N cycles, when every probe waits for its bank, and which it takes depends on the source address. On every key of the latency tests the result then followed that retirement by exactly 12 cycles for one node read, plus two cycles for each further node read and one for each further trie, the wildcard trie included. These offsets are measured, not derived. Under them, and a cycle model of the filter window that matched every simulated key, a search of every source address at each length count finds the smallest counts at which a lookup with at most four positive lengths and eight node reads can exceed 48 cycles. They are 26 IPv4 lengths and 30 IPv6 lengths. The table ID moves every probe to another bank by the same offset, so the counts hold for every table. The slowest such lookup has positives at lengths 4 to 1 and its eight reads spread over their tries and the wildcard trie. It takes 48 cycles at 25 IPv4 and 29 IPv6 lengths and 49 at 26 and 30 (`latency_multi_ipv4_25`, `latency_multi_ipv4_26`, `latency_multi_ipv6_29`, `latency_multi_ipv6_30`). With all lengths enabled it takes 53 cycles at 32 IPv4 lengths and 119 at 128 IPv6 lengths on searched source addresses (`latency_multi_ipv4_32`, `latency_multi_ipv6_128`), and up to 50 and 88 cycles on 2,000 random ones. Eight reads in one trie under a single positive at length 1 exceed 48 cycles from 27 IPv4 and 34 IPv6 lengths on, and take 52 and 117 cycles with all lengths enabled (`latency_deep_ipv4_27`, `latency_deep_ipv4_32`, `latency_deep_ipv6_34`, `latency_deep_ipv6_128`). Lookups of one node read exceed 48 cycles only on IPv6, from a count between 37 and 50 (49 cycles at 50 lengths on a searched address in `latency_ipv6_len50`, and none at 49 in `latency_ipv6_len49`), and take 101 cycles at 128 lengths (`latency_ipv6_len128`). A dependent node read takes two cycles, because the node word is compared before the next pointer is chosen. With all 128 IPv6 lengths the miss would remain even at one cycle a read, because the filter alone takes 32 cycles with no bank conflict.
+- The idle-latency target of 48 cycles is missed from 26 enabled source lengths on IPv4 tables and from 30 on IPv6 tables. The hash unit sends four lengths a cycle from its four CRC units, and each of the four filter banks of a half reads for one probe a cycle, so probes whose banks collide are replayed, as the requirements specify. A lookup's first trie starts when the filter retires the probe of its longest positive length. At N enabled lengths that takes from about N/4 cycles, with no bank conflict, up to N cycles, when every probe waits for its bank, and which it takes depends on the source address. On every key that was checked against a cycle model of the filter window, about 300,000 of one node read and the keys of the eight-read tests below, the result followed that retirement by exactly 12 cycles for one node read, plus two cycles for each further node read and one for each further trie, the wildcard trie included. These offsets are measured, not derived. Under them and that model, a search of every source address at each length count finds the smallest counts at which a lookup with at most four positive lengths and eight node reads can exceed 48 cycles. They are 26 IPv4 lengths and 30 IPv6 lengths. The table ID changes the bank of every probe by the same exclusive OR, so the counts hold for every table. The slowest such lookup has positives at lengths 4 to 1 and its eight reads spread over their tries and the wildcard trie. It takes 48 cycles at 25 IPv4 and 29 IPv6 lengths and 49 at 26 and 30 (`latency_multi_ipv4_25`, `latency_multi_ipv4_26`, `latency_multi_ipv6_29`, `latency_multi_ipv6_30`). With all lengths enabled it takes 53 cycles at 32 IPv4 lengths and 119 at 128 IPv6 lengths on searched source addresses (`latency_multi_ipv4_32`, `latency_multi_ipv6_128`), and up to 50 and 88 cycles on 2,000 random ones. Eight reads in one trie under a single positive at length 1 exceed 48 cycles from 27 IPv4 and 34 IPv6 lengths on, and take 52 and 117 cycles with all lengths enabled (`latency_deep_ipv4_27`, `latency_deep_ipv4_32`, `latency_deep_ipv6_34`, `latency_deep_ipv6_128`). Lookups of one node read exceed 48 cycles only on IPv6, from a count between 37 and 50 (49 cycles at 50 lengths on a searched address in `latency_ipv6_len50`, and none at 49 in `latency_ipv6_len49`), and take 101 cycles at 128 lengths (`latency_ipv6_len128`). A dependent node read takes two cycles, because the node word is compared before the next pointer is chosen. With all 128 IPv6 lengths the miss would remain even at one cycle a read, because the filter alone takes 32 cycles with no bank conflict.
 - The SRAM bits per rule meet the target by array size, but the ASAP7 fakeram macros come in fixed shapes, so the macros that `make synth` places hold 283.9 bits per rule.
 - kac_walk meets setup at the slow corner by 3.2 ps after layout, the smallest margin of the eight units. The path runs from the trie input through the hold buffers that its minimum input delay needs into the head registers of the trie-queue pool.
 - `make pnr` has not been run from start to end as one target since release 1.0. Its first run, two units at a time on four cores, had finished none after two hours and was stopped. Every classifier unit has since been laid out clean by runs limited to some units (see Layout), and the LPM engine and the flow table have no finished layout (see below). A run of the whole list would take well over the four hours that its units took in those runs.
