@@ -54,7 +54,7 @@ The tools are Verilator 5.052, slang, Yosys with `read_slang`, SymbiYosys with Y
 make ci
 ```
 
-which runs `make lint`, `make test`, `make elab`, `make coverage`, `make formal` and `make mutants` in turn. `.ci/run` on this tree, in a fresh clone with an empty `HOME`, limited to two cores with `taskset` and with no other build on the machine, passed in 3,843 s, 64 minutes (lint 23 s, test 1,327 s, elab 4 s, coverage 1,071 s, formal 354 s, mutants 1,061 s). The flow table's testbench builds now take about 120 CPU seconds and 0.5 GB each, because each test is its own task and Verilator keeps functions apart (`-fno-inline-funcs-eager`). The largest remaining costs are `make test` and `make coverage`, which run the same tests twice, and the mutant rows. `.ci/run` installs the Debian packages that the flow needs, checks the tools and calls `make ci`. Other targets:
+which runs `make lint`, `make test`, `make elab`, `make coverage`, `make formal` and `make mutants` in turn. `.ci/run` on this tree, in a fresh clone with an empty `HOME` and limited to two cores with `taskset`, passed in 4,574 s, 76 minutes (lint 33 s, test 1,704 s, elab 6 s, coverage 1,309 s, formal 400 s, mutants 1,118 s). A layout of kac_walk on five threads shared the machine during the first 20 minutes of `make test`, so part of that step's time is contention. The flow table's testbench builds now take about 120 CPU seconds and 0.5 GB each, because each test is its own task and Verilator keeps functions apart (`-fno-inline-funcs-eager`). The largest remaining costs are `make test` and `make coverage`, which run the same tests twice, and the mutant rows. `.ci/run` installs the Debian packages that the flow needs, checks the tools and calls `make ci`. Other targets:
 
 | Target | What it does |
 |---|---|
@@ -253,7 +253,7 @@ Each line is a missed target, a check not yet run, or a weakness that is known. 
 - LPM engine: the testbench keeps 32 model versions. A result stalled across more than 31 publishes would stop the test with a testbench error, not a design failure. No test stalls that long.
 - LPM engine: the proofs assume that commits come at most once in three cycles and, for kac_lpm_walk, model the compare stage and the context unit by assumptions. The kac_lpm_ctx proof assumes that a walk ends within 106 cycles, which the kac_lpm_walk proof shows.
 - Flow table: the cell target is missed, with 50,408 cells outside macros against fewer than 30,000 (`make synth-flow`), after two rounds of reduction from 75,086. The update engine now forms its writes from the RAM outputs, which hold a locking read's data until its write, and keeps one 1,400-bit bucket buffer instead of two, and the way RAMs select their row output with a one-hot AND-OR. The engine still has 23,415 cells, most of them the multiplexers that form two 1,400-bit write words slot by slot, its bucket buffer with its way multiplexer and about 3,150 buffers of wide fan-out, and the match unit has 9,212, most of them its eight 300-bit compares and parity trees. The plan's estimate of about 22,000 cells left out the write-word multiplexers and the macro tiling.
-- CI on two cores takes 64 minutes (`.ci/run` limited to two cores with `taskset`, see Build and test), inside its 120 minutes but well above the half hour aimed at. Running the tests once for both `make test` and `make coverage` would save about a fifth of it.
+- CI on two cores takes 76 minutes (`.ci/run` limited to two cores with `taskset`, see Build and test), inside its 120 minutes but well above the half hour aimed at. Running the tests once for both `make test` and `make coverage` would save about a fifth of it.
 - Flow table: the layout target is missed, with no routed figure. `make pnr` lays out `kac_flow_top` whole. At its full 1,024 buckets per way (48 fakeram7_256x256 macros and about 60,000 cells after buffering, 77% of a 470 x 410 um die with the macros) global placement did not converge. Its timing-driven repair added 28,477 and then 13,919 buffers, its overflow rose back from 0.19 to 0.98 and stayed there for 100 minutes, and the run was stopped. The LPM engine's router needed 6.1 GB for each tenth of its first iteration on a die of about that size, so the full-size die is not expected to route on this 23 GB machine either. Because the block is past 40,000 cells, `make pnr` now lays it out at 64 buckets per way (12 fakeram7_64x256 macros), which the requirements allow. On a 240 x 170 um die the legalizer could not place the 11,019 hold buffers that clock tree synthesis adds. On the 260 x 190 um die of `syn/config.mk`, with a wider legalizer window, the clock tree and 13,586 hold buffers were placed at 59% utilization, but global routing still had 38,251 track overflows in 10,014 grid cells after 10 of its 30 extra iterations (42,466 after 5), falling by about 850 an iteration, and was stopped after 14 iterations. The overflow lies along the left edge, where the key inputs, their hold-buffer chains and the front end's CRC meet. The hold buffers come from the SDC, which gives every input a minimum delay of 50 ps against a clock that reaches the flip-flops after the clock tree's insertion delay, so the path of each key bit needed up to 584 ps of added delay. An input delay that includes the clock tree's latency, a larger die, or a layout unit by unit are the next steps.
 - Flow table: the update engine's proofs run at four buckets per way and prove move chains of at most two victims (kick bounds 1 and 2). Longer chains are checked only by the property checker bound into every simulation. These proofs do not define `FORMAL`, so the assertions in the engine's own formal block run only in simulation, and the chain invariants of the harness name the engine's internal registers and state codes, so a change of them must be followed in the harness.
 - Flow table: two mutants survive under a waiver, the two that the mutant table allows, without an eqy proof. M70 changes the reset value of the memory arbiter's turn bit, which the init sweep sets before any lookup, and an eqy proof under that environment did not close, because the matched grant outputs cut the arbiter's feedback. M98 changes the reset value of a bit that is set before every read of it.
