@@ -57,6 +57,7 @@ UNITS := $(patsubst dv/unit/%/tb.f,%,$(wildcard dv/unit/*/tb.f))
 TOP_TESTS :=
 -include dv/tb/tests.mk
 TOP_BIN := $(BUILD)/top/obj/Vkac_tb
+TOP_MACRO_BIN := $(BUILD)/top_macro/obj/Vkac_tb
 
 # LPM engine tests. dv/tb/lpm_tests.mk sets LPM_TESTS and, for a test T,
 # LPM_CASE_T (a directory under build/lpm_cases) and LPM_ARGS_T.
@@ -279,6 +280,13 @@ $(BUILD)/unit/%/result: $(BUILD)/unit/%/obj/Vtb FORCE
 $(TOP_BIN): FORCE
 	$(call vl_build,$(@D),kac_tb,dv/tb/kac_tb.f,$(VL_TOP_OPT))
 
+# The macro build of the testbench, for the tests in TOP_TESTS_MACRO. Its runs are short, so it
+# builds without optimization.
+$(TOP_MACRO_BIN): FORCE
+	$(call vl_build,$(@D),kac_tb,dv/tb/kac_tb.f,$(VL_O0) -DKAC_MACROS $(MACRO_SV) $(MODELS))
+
+top_bin = $(if $(filter $(1),$(TOP_TESTS_MACRO)),$(TOP_MACRO_BIN),$(TOP_BIN))
+
 cases: $(BUILD)/cases/.done
 
 $(BUILD)/cases/.done: $(wildcard dv/scripts/*.py) $(wildcard dv/tests/cases/*/*)
@@ -288,8 +296,9 @@ $(BUILD)/cases/.done: $(wildcard dv/scripts/*.py) $(wildcard dv/tests/cases/*/*)
 	@python3 dv/scripts/kac_cases.py --out $(BUILD)/cases > $(BUILD)/cases.log 2>&1 \
 	  && touch $@ || echo "case generation failed, see $(BUILD)/cases.log"
 
-$(BUILD)/top/%/result: $(TOP_BIN) $(BUILD)/cases/.done FORCE
-	$(call vl_run,$*,$(BUILD)/top/$*,$(TOP_BIN),+test=$* \
+.SECONDEXPANSION:
+$(BUILD)/top/%/result: $$(call top_bin,$$*) $(BUILD)/cases/.done FORCE
+	$(call vl_run,$*,$(BUILD)/top/$*,$(call top_bin,$*),+test=$* \
 	  $(if $(CASE_$*),+case=$(BUILD)/cases/$(CASE_$*)) $(ARGS_$*))
 
 $(LPM_BIN): FORCE
@@ -311,7 +320,6 @@ $(BUILD)/lpm512/obj/Vkac_lpm_tb: FORCE
 
 lpm_bin = $(if $(filter $(1),$(LPM_TESTS_512)),$(BUILD)/lpm512/obj/Vkac_lpm_tb,$(LPM_BIN))
 
-.SECONDEXPANSION:
 $(BUILD)/lpm/%/result: $$(call lpm_bin,$$*) $(BUILD)/lpm_cases/.done FORCE
 	$(call vl_run,$*,$(BUILD)/lpm/$*,$(call lpm_bin,$*),+test=$* \
 	  $(if $(LPM_CASE_$*),+case=$(BUILD)/lpm_cases/$(LPM_CASE_$*)) $(LPM_ARGS_$*))
@@ -634,7 +642,8 @@ $(BUILD)/formal/%.result: FORCE
 # Coverage ------------------------------------------------------------------
 
 COV_UNIT := $(UNITS:%=$(BUILD)/cov/unit/%/result)
-COV_TOP := $(TOP_TESTS:%=$(BUILD)/cov/top/%/result)
+# The macro build's tests are left out, because they rerun cases of other tests
+COV_TOP := $(filter-out $(TOP_TESTS_MACRO:%=$(BUILD)/cov/top/%/result),$(TOP_TESTS:%=$(BUILD)/cov/top/%/result))
 COV_LPM := $(LPM_TESTS:%=$(BUILD)/cov/lpm/%/result)
 # Flow runs are the tests in FLOW_COV_TESTS, set in dv/tb/flow_cover_tests.mk
 COV_FLOW := $(FLOW_COV_TESTS:%=$(BUILD)/cov/flow/%/result)

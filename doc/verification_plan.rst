@@ -703,6 +703,15 @@ The latency target covers every lookup on an idle engine with at most four posit
 
 A performance test prints one line per figure, such as ``FIGURE ipv4_throughput cycles_per_lookup=6.03 target<=8.6`` or ``FIGURE latency_acl4k latency_cycles=43 mean=25.80 target<=48 keys=10203``, with ``MISSED`` appended when the target is not met. The test then finishes its other checks and fails with the reason ``missed target``. A test whose target is known to be missed is listed in ``dv/known_issues.txt`` with the figure it misses and its measured value. ``make test`` counts it as a known failure only when it fails on that target alone, with a figure no worse than the listed one. A performance test run without ``+figure`` or ``+target`` fails at once.
 
+Tests on the macro build
+~~~~~~~~~~~~~~~~~~~~~~~~
+
+``macro_example13``, ``macro_many_tries``, ``macro_ipv6_random`` and ``macro_full_update`` run the cases and plusargs of the test named after ``macro_`` on a second build of the testbench, in ``build/top_macro/obj``. It is compiled with ``KAC_MACROS`` and the models in ``syn/models``, so that the RAM and register-file wrappers tile the ASAP7 macros as they do in synthesis, the clock gates are the model of the platform's clock-gate cell, and each wrapper selects its read data by the row of its last read. Every check of the named test runs, the internal assertions included. ``make test`` runs them with the other top-level tests, and ``make coverage`` leaves them out.
+
+Three memories of the classifier span more than one row of macros: the root table (two rows of 2,048 words), each node memory (2,048 words, then its 48 spare words in 64 x 256 macros) and the body and link register files of the trie-queue pool (two rows of 32 entries). A count of the reads of each row, taken on a copy of the wrappers and not kept in the tree, showed that every one of the four tests reads the second row of the root table, that ``many_tries`` alone reads the second row of the pool's register files and that ``full_update`` alone reads the spare node words. Mutant M102, which updates the pool's row register only in cycles without a read, fails ``macro_many_tries`` on the pool's link assertion (``pool_step_link_a``). With the assertions compiled out, the same fault stalls the lookups until the cycle watchdog ends the test.
+
+The LPM engine and the flow table have no such build: their macro builds are linted and elaborated, and their netlists with the macro models run only in the gate-level checks, which are not part of ``make ci``.
+
 Readings of the specification
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
@@ -762,7 +771,7 @@ Every property listed above is also a concurrent assertion that runs in every si
 Mutants
 -------
 
-``make mutants`` runs every row of ``dv/mutants/mutants.tsv`` whose ``ci`` column is yes. ``dv/mutants/run.sh`` applies the one-line fault of each row to its own copy of the tree in ``build/mutants/<id>`` and runs the test that the row names there. The fault is killed when that test fails. When a fault survives and the last column of its row names an eqy proof, the script runs that proof with the unit from ``rtl/`` as gold and the faulty copy as gate, and the row counts as equivalent when every partition is proved. A proof that finds a difference, ends in an error, does not read the faulty file or is undecided after ``MUTANT_PROOF_TIMEOUT`` seconds (600 by default) leaves the fault a survivor, and any survivor fails the target. A row can instead be waived with a written reason, two at most, and no row is waived at present. To run some rows alone, name them, for example ``MUTANT_JOBS=2 dv/mutants/run.sh M21 M30``.
+``make mutants`` runs every row of ``dv/mutants/mutants.tsv`` whose ``ci`` column is yes. ``dv/mutants/run.sh`` applies the one-line fault of each row to its own copy of the tree in ``build/mutants/<id>`` and runs the test that the row names there. The fault is killed when that test fails. When a fault survives and the last column of its row names an eqy proof, the script runs that proof with the unit from ``rtl/`` as gold and the faulty copy as gate, and the row counts as equivalent when every partition is proved. A proof that finds a difference, ends in an error, does not read the faulty file or is undecided after ``MUTANT_PROOF_TIMEOUT`` seconds (600 by default) leaves the fault a survivor, and any survivor fails the target. A row can instead be waived with a written reason, two at most, and no row is waived at present. A row whose test name starts with ``macro_`` runs on the macro build of the testbench (see Tests on the macro build). To run some rows alone, name them, for example ``MUTANT_JOBS=2 dv/mutants/run.sh M21 M30``.
 
 Two classifier faults change only a reset value that never reaches a port. The proofs use eqy's sby strategy, which starts the gold registers unknown and the gate registers at any value and compares an output wherever gold is known, so they cover every sequence of resets, resets in mid-traffic included.
 

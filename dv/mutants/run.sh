@@ -83,6 +83,7 @@ bench_of() {
         echo build/flow/obj/Vkac_flow_tb
       fi
       ;;
+    macro_*) echo build/top_macro/obj/Vkac_tb ;;
     *) echo build/top/obj/Vkac_tb ;;
   esac
 }

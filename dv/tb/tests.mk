@@ -75,3 +75,15 @@ CASE_ipv6_all_lengths := latency_ipv6_128
 TOP_TESTS += epoch_wrap
 CASE_epoch_wrap := commit_in_flight
 ARGS_epoch_wrap := +axi_fast
+
+# Tests on the macro build, where the RAM and register-file wrappers tile the ASAP7 macros and
+# run on their models in syn/models. Each runs the case and plusargs of the test after macro_.
+# many_tries fills the trie-queue pool past the first of its two register-file rows, and
+# full_update reads the 48 spare node words of each bank, which lie in a row of their own.
+# example13 checks its one known result, and ipv6_random stores IPv6 keys across several
+# register-file columns.
+TOP_TESTS_MACRO := macro_example13 macro_many_tries macro_ipv6_random macro_full_update
+TOP_TESTS += $(TOP_TESTS_MACRO)
+$(foreach test,$(TOP_TESTS_MACRO), \
+  $(eval CASE_$(test) := $(CASE_$(test:macro_%=%))) \
+  $(eval ARGS_$(test) := $(ARGS_$(test:macro_%=%))))

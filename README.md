@@ -59,7 +59,7 @@ which runs `make lint`, `make test`, `make elab`, `make coverage`, `make formal`
 | Target | What it does |
 |---|---|
 | `make lint` | Verilator `-Wall` and slang on the simulation build and the macro build of each block, and the testbenches. Waivers and their reasons are in `syn/lint_waivers.vlt`, and those of the flow table's build alone in `syn/lint_flow_waivers.vlt` |
-| `make test` | Generates the test cases of the three blocks, builds and runs every unit testbench and every top-level test with assertions on and random initial state, and prints the performance figures. A performance test fails when it misses its target |
+| `make test` | Generates the test cases of the three blocks, builds and runs every unit testbench and every top-level test with assertions on and random initial state, and prints the performance figures. Four classifier tests (`macro_example13`, `macro_many_tries`, `macro_ipv6_random`, `macro_full_update`) run on a second build in which the RAM and register-file wrappers tile the ASAP7 macros, on the models in `syn/models`. A performance test fails when it misses its target |
 | `make elab` | Yosys reads each block whole, in its simulation and macro builds, and fails on an unintended latch, a combinational loop, or an undriven or multiply driven net |
 | `make coverage` | Line and branch coverage per unit, and every cover point of the verification plans of the three blocks, counted per group |
 | `make formal` | SymbiYosys proofs of kac_rob, kac_walk, kac_lpm_ctx, kac_lpm_walk, kac_flow_mem, kac_flow_match and kac_flow_upd, each with a cover task |
@@ -104,7 +104,7 @@ Each figure below was measured by the make target named beside it, on the full-s
 | Line and branch coverage per unit | at least 90% | 96.8% to 100% lines, 99.2% to 100% branches | `make coverage` |
 | Cover points of the test plan | every point hit | 52 of 52 in five groups | `make coverage` |
 | Proofs | proved | kac_rob and kac_walk proved by k-induction at reduced sizes (kac_rob 8 result slots, kac_walk 4 pool entries, 4 node words per bank and 3 contexts), and all 15 cover statements reached | `make formal` |
-| Mutants | every mutant killed or proved equivalent, at most two waived | 28 killed, 2 proved equivalent by eqy (M21, M30), none waived (rows M01 to M32 without M18, whose line moved into the shared AXI4-Lite slave, and M27, whose line was removed) | `make mutants` |
+| Mutants | every mutant killed or proved equivalent, at most two waived | 29 killed, 2 proved equivalent by eqy (M21, M30), none waived (rows M01 to M32 without M18, whose line moved into the shared AXI4-Lite slave, and M27, whose line was removed, and M102 on the register-file wrapper's macro build) | `make mutants` |
 
 Cells per unit from `make synth` on the current RTL: kac_walk 15,663, kac_hash 10,050, kac_match 7,599, kac_bloom 5,237, kac_reg 4,730 (with kac_axil_slave), kac_root 2,661, kac_keyq 1,335, kac_rob 913. At release 1.0 the same target gave 48,678 cells and +212 ps. Since then kac_reg takes its host-port handshakes from the shared AXI4-Lite slave and returns the release version, kac_walk bids for a dependent read in the verdict cycle, and the counts of the other units moved by up to 233 cells with no change to their RTL. The worst synthesized path runs from the key queue's free list through the allocation strobe into the trie-queue pool. The macros are 14 fakeram7_2048x39, 2 fakeram7_64x256, 8 fakeram_32x46 and 19 fakeregfile_32x46. The key store, the trie-queue pool and the result slots use the register files. Every RAM and register-file macro must hold its read data while it is disabled and leave them unchanged on a write, as the models in `syn/models` do. `make gate-test` and `make gate-reset` need the netlist of `make synth` (about 3 minutes) and then take about 4 minutes.
 
@@ -246,6 +246,7 @@ Each line is a missed target, a check not yet run, or a weakness that is known. 
 - The classifier's `regs` test does not check the read-back of unaligned addresses or of the `LENGTH1` to `LENGTH4` bits above length 32 of an IPv4 table, which the interface specification defines.
 - The filter words carry no parity, as specified. A flipped filter bit makes the lookups that use it miss their rules without an error flag, and no test injects one.
 - A test that fails stops before it writes coverage, so the failing performance tests add nothing to `make coverage`.
+- Only the classifier runs tests on its macro build in `make ci`. The macro builds of the LPM engine and the flow table are linted and elaborated, and run only in their gate-level checks on the synthesized netlists, which are outside CI. A fault in the macro branch of a wrapper that only they use, such as the row selects of the flow table's way RAMs, is therefore not found by `make ci`.
 - LPM engine: the layout target is missed. `make pnr` lays out `kac_lpm_top` whole at its full 2,048 node words, in 27 fakeram7_2048x39 macros on a 500 x 420 um die, and detailed routing has never finished at that size. On the current RTL, `make pnr PNR_UNITS=kac_lpm_top PNR_JOBS=1 NUM_CORES=4` placed the engine, built its clock tree and ended global routing with no overflow (4.33% of the routing resources used, 586,647 um of wire) and an estimated worst setup slack of -15.45 ps at WC (total -26.80 ps). The failing path is the recovery check of a `kac_lpm_walk` level register against `rst_ni`, which arrives 625 ps after the clock edge by the SDC and then passes a chain of hold buffers that the SDC's minimum input delay needs. The same steps on the RTL before the address-select change gave +3.47 ps on the same kind of path. Neither the RTL nor the constraints were changed for it, because the path was never timed after detailed routing. Detailed routing reached 11.1 GB at 10% of its first iteration after 2 minutes 22 seconds and was stopped at 16.7 GB, to keep the machine's other builds alive. Earlier runs on the 1.2 RTL behaved alike (19.7 GB at 12% with four threads, 11.5 GB at 10% after 11 minutes with one), so the router's memory grows with the part of the die routed, about 6 GB a tenth, and its first iteration would need several times the machine's 23 GB. No routed DRC, slack or unrouted-net figure of the engine exists.
 - Three mutants change only a reset value (M21, M30, M41) and survive their tests. `make mutants` proves each equivalent to the design with eqy's sby strategy. M21 is proved with every register of kac_rob except arrive_q and arrive_complete_q matched by name, and M30 on kac_walk_sched under a harness that lets only contexts allocated since reset request, which kac_walk meets but which the proof does not show.
 - LPM engine: the long update test holds 4,080 to 4,096 prefixes, not exactly 4,096, and its table was shaped by 4,000 earlier updates that the test does not replay. The table builder checks each update of the long sequence only in the address range of the rewritten node, and the whole table every 250 updates. The testbench checks every result of the test against the linear-search model.
