@@ -54,7 +54,7 @@ The tools are Verilator 5.052, slang, Yosys with `read_slang`, SymbiYosys with Y
 make ci
 ```
 
-which runs `make lint`, `make test`, `make elab`, `make coverage`, `make formal` and `make mutants` in turn. `.ci/run` on this tree, in a fresh clone with an empty `HOME` and limited to two cores with `taskset`, passed in 4,574 s, 76 minutes (lint 33 s, test 1,704 s, elab 6 s, coverage 1,309 s, formal 400 s, mutants 1,118 s). A layout of kac_walk on five threads shared the machine during the first 20 minutes of `make test`, so part of that step's time is contention. The flow table's testbench builds now take about 120 CPU seconds and 0.5 GB each, because each test is its own task and Verilator keeps functions apart (`-fno-inline-funcs-eager`). The largest remaining costs are `make test` and `make coverage`, which run the same tests twice, and the mutant rows. `.ci/run` installs the Debian packages that the flow needs, checks the tools and calls `make ci`. Other targets:
+which runs `make lint`, `make test`, `make elab`, `make coverage`, `make formal` and `make mutants` in turn. `.ci/run` on this tree, in a fresh clone with an empty `HOME` and limited to two cores with `taskset`, passed in 4,570 s, 76 minutes (lint 24 s, test 1,769 s, elab 5 s, coverage 1,295 s, formal 376 s, mutants 1,097 s). The flow table's testbench builds now take about 120 CPU seconds and 0.5 GB each, because each test is its own task and Verilator keeps functions apart (`-fno-inline-funcs-eager`). The largest remaining costs are `make test` and `make coverage`, which run the same tests twice, and the mutant rows. `.ci/run` installs the Debian packages that the flow needs, checks the tools and calls `make ci`. Other targets:
 
 | Target | What it does |
 |---|---|
@@ -100,7 +100,7 @@ Each figure below was measured by the make target named beside it, on the full-s
 | Layout of each unit at 320 MHz, node memory reduced to 512 words: routing, DRC, setup and hold at WC and BC | every net routed, no DRC violation, no negative slack | 8 of 8 units clean, all by `make pnr`: kac_hash, kac_match and kac_rob on the 1.1 RTL, which they keep, and kac_walk, kac_reg, kac_bloom, kac_keyq and kac_root on the 1.2 RTL | `make pnr` |
 | Gate-level run of `example13` on the synthesized netlist, and control outputs known after reset from unknown state | pass | both pass on the full-size netlist | `make gate-test`, `make gate-reset` |
 | SRAM bits per IPv4 rule at 4,096 rules (filter, root table and nodes, words times width) | at most 260 | 259.25 | array sizes of `rtl/kac_pkg.sv` |
-| Tests of the three blocks | all pass, and every figure meets its target | 131 passed, 16 failed, the 16 being the classifier's missed targets, all listed as known issues (6 unit testbenches, 59 classifier, 37 LPM engine and 45 flow table top-level tests) | `make test` |
+| Tests of the three blocks | all pass, and every figure meets its target | 135 passed, 16 failed, the 16 being the classifier's missed targets, all listed as known issues (6 unit testbenches, 63 classifier top-level tests, 4 of them on the macro build, 37 LPM engine and 45 flow table top-level tests) | `make test` |
 | Line and branch coverage per unit | at least 90% | 96.8% to 100% lines, 99.2% to 100% branches | `make coverage` |
 | Cover points of the test plan | every point hit | 52 of 52 in five groups | `make coverage` |
 | Proofs | proved | kac_rob and kac_walk proved by k-induction at reduced sizes (kac_rob 8 result slots, kac_walk 4 pool entries, 4 node words per bank and 3 contexts), and all 15 cover statements reached | `make formal` |
